@@ -152,7 +152,6 @@ module rhn_flow
   entry_mask_t                     beat0;
   entry_mask_t                     beat1;
   entry_mask_t                     snp_out_q;
-  entry_mask_t                     snp_unique_q;
   logic                            engine_busy;
 
   // allocation plan
@@ -250,7 +249,6 @@ module rhn_flow
   entry_mask_t                     ack_hot;
   entry_mask_t                     beat0_hot;
   entry_mask_t                     beat1_hot;
-  entry_mask_t                     snp_unique_hot;
 
   // jobs
   entry_mask_t                     jobs_busy;
@@ -437,7 +435,6 @@ module rhn_flow
       .snp_op_i           (out_plan.snp_op),
       .snp_targets_i      (out_plan.snp_targets),
       .result_i           (snp_done_i),
-      .kept_unique_i      (snp_unique_q[out_entry]),
       .mrd_valid_o        (out_mrd),
       .mrd_kind_o         (out_mrd_kind),
       .txd_now_o          (out_txd_now),
@@ -687,7 +684,6 @@ module rhn_flow
       .ack_hot_o             (ack_hot),
       .beat0_hot_o           (beat0_hot),
       .beat1_hot_o           (beat1_hot),
-      .snp_unique_hot_o      (snp_unique_hot),
       .err_valid_o           (err_valid_o),
       .err_o                 (err_o),
       .err_busy_o            (err_busy)
@@ -798,15 +794,6 @@ module rhn_flow
       snp_out_q <= '0;
     end else begin
       snp_out_q <= (snp_out_q & ~out_hot) | snp_accept_hot;
-    end
-  end
-
-  // The merged result cannot tell UC_PD from SC_PD, so a response naming UC is noted here.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snp_unique_q <= '0;
-    end else begin
-      snp_unique_q <= (snp_unique_q & ~snp_accept_hot) | (snp_unique_hot & snp_out_q);
     end
   end
 

@@ -305,7 +305,7 @@ module rhn_flow_decide
       .snooped_i    ('0),
       .kept_i       ('0),
       .kept_dirty_i ('0),
-      .kept_unique_i(1'b0),
+      .kept_unique_i('0),
       .write_o      (dir_write),
       .invalidate_o (dir_invalidate),
       .state_o      (dir_state)

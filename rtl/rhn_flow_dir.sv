@@ -12,7 +12,7 @@ module rhn_flow_dir
     input cluster_mask_t snooped_i,
     input cluster_mask_t kept_i,
     input cluster_mask_t kept_dirty_i,
-    input logic kept_unique_i,
+    input cluster_mask_t kept_unique_i,
     output logic write_o,
     output logic invalidate_o,
     output dir_state_t state_o
@@ -96,8 +96,8 @@ module rhn_flow_dir
     snoop_dirty  = '0;
     if (!invalidating) begin
       snoop_keep = snooped_i & kept_i;
-      if (old_unique && kept_unique_i) begin
-        snoop_unique = snoop_keep & owner_bit;
+      if (old_unique) begin
+        snoop_unique = snoop_keep & owner_bit & kept_unique_i;
       end
       snoop_dirty = snooped_i & kept_dirty_i & ~snoop_unique;
     end

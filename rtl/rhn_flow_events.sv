@@ -58,7 +58,6 @@ module rhn_flow_events
     output entry_mask_t ack_hot_o,
     output entry_mask_t beat0_hot_o,
     output entry_mask_t beat1_hot_o,
-    output entry_mask_t snp_unique_hot_o,
 
     // errors
     output logic       err_valid_o,
@@ -71,8 +70,6 @@ module rhn_flow_events
   logic       dat_write;
   logic       dat_expected;
   logic       dat_unexpected;
-  logic       rsp_unique;
-  logic       dat_unique;
   err_event_t rsp_error;
   err_event_t dat_error;
   logic       err_valid_q;
@@ -136,17 +133,6 @@ module rhn_flow_events
   assign beat1_hot_o = hot(
       dat_write && dat_expected && dat_event_i.data_id == 1'b1, dat_event_i.entry
   );
-
-  // snoop responses that leave their sender in UC
-  assign rsp_unique = rsp_event_valid_i && is_cluster(
-      rsp_event_i.src_id
-  ) && (rsp_event_i.opcode inside {RspSnpResp, RspSnpRespFwded}) &&
-      rsp_event_i.resp.state == CacheUc;
-  assign dat_unique = dat_event_valid_i && is_cluster(
-      dat_event_i.src_id
-  ) && (dat_event_i.opcode inside {DatSnpRespData, DatSnpRespDataPtl, DatSnpRespDataFwded}) &&
-      dat_event_i.resp.state == CacheUc;
-  assign snp_unique_hot_o = hot(rsp_unique, rsp_event_i.entry) | hot(dat_unique, dat_event_i.entry);
 
   // errors, a second one in the same cycle waits one cycle
   assign rsp_error = '{

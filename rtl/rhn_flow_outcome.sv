@@ -23,7 +23,6 @@ module rhn_flow_outcome
     // verilator lint_off UNUSEDSIGNAL
     input snp_result_t result_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic kept_unique_i,
 
     // data path
     output logic mrd_valid_o,
@@ -107,7 +106,7 @@ module rhn_flow_outcome
       .snooped_i    (snp_targets_i),
       .kept_i       (result_i.kept),
       .kept_dirty_i (result_i.kept_dirty),
-      .kept_unique_i(kept_unique_i),
+      .kept_unique_i(result_i.kept_unique),
       .write_o      (dir_write),
       .invalidate_o (update_invalidate_o),
       .state_o      (update_state_o)

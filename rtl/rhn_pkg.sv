@@ -134,13 +134,13 @@ package rhn_pkg;
   } sn_rsp_op_e;
 
   typedef enum logic [1:0] {
-    SnDatCompData = 2'h0,
+    SnDatCompData  = 2'h0,
     SnDatWriteData = 2'h1
   } sn_dat_op_e;
 
   // cache state in Resp and FwdState
   typedef enum logic [1:0] {
-    CacheI = 2'b00,
+    CacheI  = 2'b00,
     CacheSc = 2'b01,
     CacheUc = 2'b10,
     CacheSd = 2'b11
@@ -279,9 +279,9 @@ package rhn_pkg;
 
   // allocation of a tracker entry
   typedef enum logic [1:0] {
-    AllocRequest = 2'd0,
+    AllocRequest  = 2'd0,
     AllocVictimBi = 2'd1,
-    AllocWalkBi = 2'd2
+    AllocWalkBi   = 2'd2
   } alloc_kind_e;
 
   typedef enum logic [2:0] {
@@ -359,14 +359,14 @@ package rhn_pkg;
 
   typedef enum logic [1:0] {
     SfDoneUpdate = 2'd0,
-    SfDoneAlloc = 2'd1,
+    SfDoneAlloc  = 2'd1,
     SfDoneReplay = 2'd2
   } sf_done_e;
 
   typedef struct packed {
     entry_id_t entry;
-    sf_done_e kind;
-    way_id_t way;
+    sf_done_e  kind;
+    way_id_t   way;
   } sf_done_t;
 
   typedef struct packed {
@@ -389,6 +389,7 @@ package rhn_pkg;
     entry_id_t entry;
     cluster_mask_t kept;
     cluster_mask_t kept_dirty;
+    cluster_mask_t kept_unique;
     logic data_valid;
     logic data_partial;
     logic data_dirty;
@@ -440,13 +441,11 @@ package rhn_pkg;
   // data buffer beat access
   typedef struct packed {
     entry_id_t entry;
-    beat_id_t beat;
+    beat_id_t  beat;
   } dbuf_beat_t;
 
   // walker
-  typedef struct packed {
-    logic [$clog2(SfSetsFull)-1:0] set;
-  } sf_walk_req_t;
+  typedef struct packed {logic [$clog2(SfSetsFull)-1:0] set;} sf_walk_req_t;
 
   typedef struct packed {
     line_t line;
@@ -474,8 +473,8 @@ package rhn_pkg;
 
   typedef struct packed {
     err_code_e code;
-    node_id_t node;
-    txn_id_t txn_id;
+    node_id_t  node;
+    txn_id_t   txn_id;
     entry_id_t entry;
   } err_event_t;
 

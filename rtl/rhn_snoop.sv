@@ -48,6 +48,7 @@ module rhn_snoop
     cluster_mask_t first_beat;
     cluster_mask_t kept;
     cluster_mask_t kept_dirty;
+    cluster_mask_t kept_unique;
     logic          data_valid;
     logic          data_partial;
     logic          data_dirty;
@@ -263,6 +264,9 @@ module rhn_snoop
           if (keeps_dirty(rsp_event_i.resp)) begin
             state_d[entry].kept_dirty = state_d[entry].kept_dirty | rsp_node;
           end
+          if (rsp_event_i.resp.state == CacheUc) begin
+            state_d[entry].kept_unique = state_d[entry].kept_unique | rsp_node;
+          end
           if (rsp_event_i.opcode == RspSnpRespFwded) begin
             state_d[entry].forwarded = 1'b1;
             state_d[entry].fwd_state = rsp_event_i.fwd_state;
@@ -279,6 +283,9 @@ module rhn_snoop
             end
             if (keeps_dirty(dat_event_i.resp)) begin
               state_d[entry].kept_dirty = state_d[entry].kept_dirty | dat_node;
+            end
+            if (dat_event_i.resp.state == CacheUc) begin
+              state_d[entry].kept_unique = state_d[entry].kept_unique | dat_node;
             end
             if (dat_event_i.resp.pass_dirty) begin
               state_d[entry].data_dirty = 1'b1;
@@ -395,6 +402,7 @@ module rhn_snoop
         done_q.entry        <= grant_entry;
         done_q.kept         <= granted.kept;
         done_q.kept_dirty   <= granted.kept_dirty;
+        done_q.kept_unique  <= granted.kept_unique;
         done_q.data_valid   <= granted.data_valid;
         done_q.data_partial <= granted.data_partial;
         done_q.data_dirty   <= granted.data_dirty;

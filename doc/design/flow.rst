@@ -175,11 +175,9 @@ keeps the owner outside the vector reads the same.
 The update is computed by ``rhn_flow_dir`` from the directory seen by the
 lookup, the request and, after snoops, the merged result. A snooped cluster
 keeps the state its response reports. The merged result gives kept (state not
-I) and kept-dirty (SD, or UC without PassDirty) masks, which cannot tell
-SnpRespData_UC_PD from SnpRespData_SC_PD. The engine therefore keeps one more
-bit per entry, set by any snoop response that names UC while the entry's snoop
-is outstanding and cleared when its next snoop job is accepted. Only the
-holder of a unique line can answer UC, so each snooped cluster ends as follows:
+I), kept-dirty (SD, or UC without PassDirty) and kept-unique (state UC) masks,
+so SnpRespData_UC_PD and SnpRespData_SC_PD are told apart. Only the holder of a
+unique line can answer UC, so each snooped cluster ends as follows:
 
 .. list-table::
    :header-rows: 1
@@ -190,7 +188,7 @@ holder of a unique line can answer UC, so each snooped cluster ends as follows:
    * - any response to SnpUnique, SnpUniqueFwd, SnpCleanInvalid or
        SnpMakeInvalid, or a response not kept
      - I
-   * - kept, the line was unique and a response named UC
+   * - kept, the line was unique and the holder's response named UC
      - UC (unique holder)
    * - otherwise kept-dirty
      - SD (owner)

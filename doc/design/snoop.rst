@@ -56,6 +56,8 @@ data beat can be taken in the same cycle, also for the same entry.
    * - ``kept_dirty``
      - Responders whose Resp is SD, or UC without PassDirty. A unique keeper
        may have turned UD silently, so it is counted as dirty.
+   * - ``kept_unique``
+     - Responders whose Resp state is UC, with or without PassDirty.
    * - ``data_valid``
      - A SnpRespData or SnpRespDataFwded arrived.
    * - ``data_partial``
