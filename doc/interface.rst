@@ -2218,6 +2218,12 @@ The slice reports idle in ``RHN_STATUS`` when all of the following hold:
   memory port, including flits that wait for credits.
 - No memory access is pending (see Memory ordering).
 
+An entry retires a few cycles after its last message, and entries retire one
+a cycle, so idle follows the traffic with a delay. When no walk is in
+progress and the slice holds a credit on every outbound channel, IDLE is set
+at most ``NumEntries`` + 32 cycles after the last flit of the last transaction
+crosses a port of the slice. Software polls IDLE.
+
 Requesters that are owed credits do not prevent idle, because they hold no
 state in the slice until they are granted. A request that arrives while idle
 is reported is retried under quiesce, and idle drops while its RetryAck waits

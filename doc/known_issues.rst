@@ -38,11 +38,6 @@ Failing tests
      - passes in the last run (reported as XPASS) and stays listed until it has passed on more seeds; one
        entry was still live at a single RHN_STATUS read after the late SnpRespFwded; the test now polls
        for 200 cycles and is listed until it has passed
-   * - reset_link_credits
-     - After a slice reset with link toggles in mid-traffic and the drain that follows, RHN_STATUS reads
-       0x00000000: not idle, with no live entry and no grant pending. The test passed on the RTL before the
-       RetryAck queue was added to rhn_ingress; the cause is not yet found. Firmware that waits for idle after
-       such a reset would wait for ever.
 
 Missing features and checks
 ---------------------------
@@ -96,6 +91,10 @@ Weaknesses
        configuration change.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.
+   * - Idle term assertions
+     - Each idle term of ``rhn_core`` fails its assertion only after 4 × ``NumSets`` + 1,024 quiet cycles, which
+       covers a walk over every set. Most tests end sooner, so in them a stuck term shows only as the IDLE
+       check at the end of the test.
    * - Unregistered link-up input
      - ``rn_link_up_i`` reaches the walker and the hazard through about 30 logic levels before placement. Timing
        is met before placement, but the input is not registered at the port.

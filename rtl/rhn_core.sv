@@ -445,4 +445,60 @@ module rhn_core
       .err_i              (err)
   );
 
+  // checks
+`ifdef RHN_ASSERTIONS_ON
+  // idle terms
+  // Once no entry is live, no grant is reserved, the link is up and every transmit channel
+  // holds a credit, each term of the idle status must clear within IdleLimit cycles. The
+  // limit covers a walk over every set and the filter clear.
+  localparam int unsigned IdleLimit = 4 * NumSets + 1024;
+  localparam int unsigned NumIdleTerms = 8;
+  localparam int unsigned IdleCountWidth = $clog2(IdleLimit + 1);
+
+  logic quiet;
+  logic [NumIdleTerms-1:0] idle_busy;
+  logic [IdleCountWidth-1:0] idle_stuck_q[NumIdleTerms];
+
+  assign quiet = live == '0 && !reservations && rn_link_up_o && rn_link_up_i && snp_ready &&
+                 rsp_ready && dat_ready;
+  assign idle_busy = {
+    !mem_idle_i,
+    !u_cfg.live_empty,
+    u_cfg.walk_busy,
+    !tx_empty,
+    !flow_idle,
+    !snoop_idle,
+    !dbuf_idle,
+    !sf_idle
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NumIdleTerms; t++) begin
+        idle_stuck_q[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NumIdleTerms; t++) begin
+        if (quiet && idle_busy[t]) begin
+          if (32'(idle_stuck_q[t]) < IdleLimit) begin
+            idle_stuck_q[t] <= idle_stuck_q[t] + 1'b1;
+          end
+        end else begin
+          idle_stuck_q[t] <= '0;
+        end
+      end
+    end
+  end
+
+  `RHN_ASSERT(mem_busy_stuck, 32'(idle_stuck_q[7]) < IdleLimit)
+  `RHN_ASSERT(walker_live_stuck, 32'(idle_stuck_q[6]) < IdleLimit)
+  `RHN_ASSERT(walker_busy_stuck, 32'(idle_stuck_q[5]) < IdleLimit)
+  `RHN_ASSERT(tx_busy_stuck, 32'(idle_stuck_q[4]) < IdleLimit)
+  `RHN_ASSERT(flow_busy_stuck, 32'(idle_stuck_q[3]) < IdleLimit)
+  `RHN_ASSERT(snoop_busy_stuck, 32'(idle_stuck_q[2]) < IdleLimit)
+  `RHN_ASSERT(dbuf_busy_stuck, 32'(idle_stuck_q[1]) < IdleLimit)
+  `RHN_ASSERT(sf_busy_stuck, 32'(idle_stuck_q[0]) < IdleLimit)
+  `RHN_ASSERT(walker_live_matches, u_cfg.live_empty == (live == '0))
+`endif
+
 endmodule

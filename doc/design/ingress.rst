@@ -174,8 +174,8 @@ errors, so the error log sees two events and sets its overflow bit.
    * - ``reservations_o``
      - At least one PCrdGrant reservation is not yet consumed.
    * - ``tx_empty_o``
-     - No flit in a TX output register and no request in the RXREQ buffer,
-       which would still owe a RetryAck or an allocation.
+     - No flit in a TX output register, no RetryAck queued and no request in
+       the RXREQ buffer, which would still owe a RetryAck or an allocation.
 
 Assertions
 ----------

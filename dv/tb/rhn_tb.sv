@@ -756,9 +756,12 @@ module rhn_tb;
     end
   endtask
 
+  // entries retire one a cycle, a few cycles after their last message, so idle is polled for the
+  // specification's bound of NumEntries + 32 cycles
   task automatic check_idle_status();
     logic [31:0] status;
-    apb_read(RegStatus, status);
+    longint start = cycle;
+    do apb_read(RegStatus, status); while (!status[StatusIdle] && cycle - start < longint'(NumEntries) + 32);
     if (!status[StatusIdle]) fail($sformatf("RHN_STATUS reports busy (0x%08h) after the traffic drained", status));
   endtask
 
