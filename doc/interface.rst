@@ -1420,13 +1420,37 @@ request with ``allow_retry`` = 1 is accepted when all of the following hold:
 
 Otherwise the request gets a RetryAck on TXRSP lane 1 with its TxnID and the
 PCrdType of its class. Its requester's owed-credit counter is incremented, and
-the requester joins the tail of its class FIFO unless it is already in it. A
-retried request leaves the RXREQ buffer at once and its RetryAck waits in a
-queue of four, which takes lane 1 ahead of PCrdGrant. A RetryAck therefore
-leaves within four lane 1 flits of its decision, given lane 1 credits, and a
-queued RetryAck holds back new requests of its class as a waiting requester
-does. The
+the requester joins the tail of its class FIFO unless it is already in it. The
 two class FIFOs hold requesters, not requests, and each requester at most once.
+
+A retried request leaves the RXREQ buffer and its RetryAck waits in a queue of
+four, which takes lane 1 ahead of PCrdGrant. While the queue is full, decode
+stops and the request stays in the buffer. A queued RetryAck holds back new
+requests of its class as a waiting requester does.
+
+The RetryAck latency is bounded from the RXREQ credit that the slice returns
+for the retried request. After the link comes up, the slice first gives its
+8 initial credits and then returns credits in the order the flits arrived, so
+the credit of the *n*-th request flit received is the (8 + *n*)-th credit.
+Lane 1 holds a credit in cycle *x* when more credits were returned on
+``txrsp_crd_i[1]`` up to cycle *x* − 2 than lane 1 flits have left up to cycle
+*x*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Bound
+     - Value
+   * - Other lane 1 flits that leave after the credit return and before the
+       RetryAck
+     - at most 3
+   * - Cycles from the credit return to the RetryAck, when lane 1 holds a
+       credit in every cycle from the credit return until the RetryAck leaves
+     - at most 4
+
+While the initial credits are still being given, a RetryAck can leave before
+the credit return it is counted from.
 
 Credit grants
 ~~~~~~~~~~~~~

@@ -85,7 +85,8 @@ Weaknesses
        tests check only that a back-invalidated line was not live and that no set holds more than 16 lines.
    * - Acceptance of a request
      - The testbench takes a request as accepted when no RetryAck followed within eight cycles of its credit
-       return. The specification gives no bound on the RetryAck latency.
+       return. It does not yet check the RetryAck bound of the specification (at most 3 other lane 1 flits
+       and 4 cycles after the credit return), which only the assertions in ``rhn_ingress`` check.
    * - Configuration writes in the testbench
      - Requests are held around each APB write, so no request is accepted in the cycles next to a
        configuration change.

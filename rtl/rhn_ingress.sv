@@ -679,6 +679,56 @@ module rhn_ingress
   end
 
   `RHN_ASSERT(no_credit_link_down, !link_up && !link_was_up_q |-> rx_crd == '0)
+
+  // RetryAck bound
+  // Each queued RetryAck counts the other lane 1 flits sent since it was queued and the
+  // cycles in which lane 1 could send but took another flit. The queue holds at most three
+  // RetryAcks ahead of it, and no grant is sent while the queue is not empty.
+  localparam int unsigned RetryAhead = RetryDepth - 1;
+  localparam int unsigned RetrySlotWidth = $clog2(RetryDepth);
+
+  logic lane_send;
+  logic [RetrySlotWidth-1:0] retry_wr_q;
+  logic [RetrySlotWidth-1:0] retry_rd_q;
+  logic [2:0] retry_passed_q[RetryDepth];
+  logic [2:0] retry_ready_q[RetryDepth];
+  logic [RetryDepth-1:0] retry_queued_q;
+
+  assign lane_send = lane_valid && lane_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_wr_q <= '0;
+      retry_rd_q <= '0;
+      retry_queued_q <= '0;
+      for (int i = 0; i < RetryDepth; i++) begin
+        retry_passed_q[i] <= '0;
+        retry_ready_q[i]  <= '0;
+      end
+    end else begin
+      for (int i = 0; i < RetryDepth; i++) begin
+        if (retry_queued_q[i] && !(retry_send && retry_rd_q == RetrySlotWidth'(i))) begin
+          retry_passed_q[i] <= retry_passed_q[i] + 3'(lane_send);
+          retry_ready_q[i]  <= retry_ready_q[i] + 3'(lane_ready);
+        end
+      end
+      if (retry_send) begin
+        retry_queued_q[retry_rd_q] <= 1'b0;
+        retry_rd_q <= retry_rd_q + 1'b1;
+      end
+      if (req_retry) begin
+        retry_queued_q[retry_wr_q] <= 1'b1;
+        retry_passed_q[retry_wr_q] <= 3'(lane_send);
+        retry_ready_q[retry_wr_q] <= '0;
+        retry_wr_q <= retry_wr_q + 1'b1;
+      end
+    end
+  end
+
+  `RHN_ASSERT(retry_ack_in_order, retry_send |-> retry_queued_q[retry_rd_q])
+  `RHN_ASSERT(retry_ack_passed, retry_send |-> 32'(retry_passed_q[retry_rd_q]) <= RetryAhead)
+  `RHN_ASSERT(retry_ack_latency, retry_send |-> 32'(retry_ready_q[retry_rd_q]) <= RetryAhead)
+  `RHN_ASSERT(retry_ack_first, retry_head_valid |-> !grant_valid)
 `endif
 
 endmodule

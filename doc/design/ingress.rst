@@ -43,8 +43,17 @@ The TX inputs ``snp``, ``rsp`` (lane 0) and ``dat`` connect straight to their
 ``rhn_credit_tx``. Ready is high while a credit is held, and a flit taken in
 cycle *t* is on the port in cycle *t* + 1. Lane 1 is fed only by ingress
 itself, with one RetryAck or PCrdGrant a cycle. RetryAcks wait in a 4-deep
-queue and go ahead of grants, so a RetryAck leaves within the queue depth of
-its decision.
+queue and go ahead of grants.
+
+A RetryAck is pushed in the cycle its request leaves the buffer (cycle *t*),
+at most three RetryAcks are ahead of it, and no grant starts while the queue
+holds one. The grant of cycle *t* and the three RetryAcks ahead are therefore
+the only lane 1 flits sent between the pop and the RetryAck, and once lane 1
+holds a credit in every cycle the RetryAck is sent within four cycles. The
+credit of the request is returned in cycle *t* + 2 at the earliest, which
+gives the bounds of the specification: at most three other lane 1 flits
+after the credit return, and at most four cycles from the credit return to
+the RetryAck while lane 1 holds credits.
 
 Request path
 ------------
@@ -206,6 +215,11 @@ Assertions
    * - Fairness
      - While a requester waits in its queue, no other requester of its class
        gets a second PCrdGrant.
+   * - RetryAck bound
+     - A shadow of the RetryAck queue counts, for each queued RetryAck, the
+       other lane 1 flits sent and the cycles in which lane 1 could send. Both
+       stay at three or below until the RetryAck is sent, RetryAcks leave in
+       queue order, and no grant is sent while the queue is not empty.
    * - Handshakes
      - ``walk_bi``, ``snp``, ``rsp`` and ``dat`` inputs hold valid and payload
        until ready.
