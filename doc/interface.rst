@@ -431,6 +431,80 @@ controller may return responses of different IDs in any order, and read beats
 of different IDs may interleave. The slice can present a write's data before,
 with or after its address.
 
+Port timing
+~~~~~~~~~~~
+
+Every input that feeds control logic is registered at the port, except the
+AXI ready inputs. Cycle *t* is the cycle in which a value is on the port. An
+input registered at the port acts in cycle *t* + 1, and every output comes
+from a register. The synthesis constraints leave 60% of the period to the
+peer on every port except the AXI ready inputs, the AXI request channels and
+``m_axi_rready``, which leave it a quarter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Port or group
+     - Timing
+     - Takes effect
+   * - ``rst_ni``
+     - asynchronous
+     - Asserts at once. The logic leaves reset two clock edges after it
+       rises (see Reset).
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
+       ``pstrb_i``
+     - registered
+     - A transfer is decided in its first access cycle and completes in the
+       second, so every transfer has one wait state. A write takes effect at
+       the end of the completing cycle.
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o``
+     - registered
+     - ``pready_o`` is high for one cycle per transfer.
+   * - ``rn_link_up_i``, ``sn_link_up_i``
+     - registered
+     - *t* + 1. A credit or flit that the slice decided in cycle *t* can
+       still leave after the input falls (see Link-up handshake).
+   * - ``rn_link_up_o``, ``sn_link_up_o``
+     - registered
+     - See Reset.
+   * - ``txsnp_crd_i``, ``txrsp_crd_i``, ``txdat_crd_i``, ``sn_txreq_crd_i``,
+       ``sn_txdat_crd_i``
+     - registered
+     - The credit is held from cycle *t* + 2, and the first flit it carries
+       leaves in cycle *t* + 3 at the earliest.
+   * - ``rxreq_*``, ``rxrsp_*``, ``rxdat_*``, ``sn_rxrsp_*``, ``sn_rxdat_*``
+       (valid and flit)
+     - registered
+     - The flit is written into the receive buffer at the end of cycle *t*.
+       A request flit is decoded in cycle *t* + 1.
+   * - Credit outputs (``*_crd_o``)
+     - registered
+     - One credit per cycle of assertion.
+   * - ``txsnp_*``, ``txrsp_*``, ``txdat_*``, ``sn_txreq_*``, ``sn_txdat_*``
+       (valid and flit)
+     - registered
+     - A flit is on the port for one cycle.
+   * - ``m_axi_awready``, ``m_axi_wready``, ``m_axi_arready``
+     - same cycle
+     - The handshake completes in cycle *t*, as AXI requires. Each input
+       reaches only the pointers of a two-entry request queue and a flag
+       register.
+   * - ``m_axi_rvalid``, ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``,
+       ``m_axi_rlast``
+     - registered
+     - The beat is written into the read data queue at the end of cycle *t*.
+   * - ``m_axi_bvalid``, ``m_axi_bid``, ``m_axi_bresp``
+     - registered
+     - *t* + 1.
+   * - AXI request channels and ``m_axi_rready``
+     - registered
+     - They leave a queue register through one multiplexer or a count
+       compare.
+   * - ``m_axi_bready``
+     - registered
+     - Low in reset and high from the first cycle after it.
+
 
 Link layer
 ----------
@@ -527,6 +601,14 @@ and both sides discard every credit they hold for it. The slice ignores a flit
 that arrives on a channel of a link that is down, and it gives no credit.
 Flits that the slice holds for sending wait inside the slice until the link is
 up again and credits arrive.
+
+The slice registers ``rn_link_up_i`` and ``sn_link_up_i`` and acts on a change
+one cycle later. A credit or flit can therefore still leave the slice in the
+cycle in which the input falls and in the cycle after it, and the peer
+discards it as it discards every credit while its link is down. From the
+second cycle after the fall until the link is up again, no credit or flit
+leaves on that port. A flit that arrives in the cycle of the fall is dropped
+with the receive buffer.
 
 When the link comes up, each receiver gives its credits afresh, one a cycle,
 up to its buffer depth. The slice, as receiver, gives its first credit within
@@ -2581,11 +2663,12 @@ Register map
 
 The registers are reached through the APB4 port on the core clock. The
 address is a 12-bit byte address and every register is 32 bits wide at a
-word-aligned offset. A transfer takes one setup and one access cycle with no
-wait state, so ``pready_o`` is high in every cycle except in reset. Read data
-and the error response are decided in the setup cycle, and a write takes
-effect at the end of the access cycle. Status fields therefore show the state
-of the slice one cycle before the access cycle.
+word-aligned offset. A transfer takes one setup cycle and two access cycles,
+because the port inputs are registered (see Port timing). ``pready_o`` is low
+in the first access cycle and high in the second. Read data and the error
+response are decided in the first access cycle, and a write takes effect at
+the end of the second. Status fields therefore show the state of the slice one
+cycle before the completing access cycle.
 
 Writes honour ``pstrb_i`` per byte lane, and a lane whose strobe is low leaves
 the bits of that lane unchanged. Bits not listed in a register read as 0 and

@@ -96,6 +96,3 @@ Weaknesses
      - Each idle term of ``rhn_core`` fails its assertion only after 4 × ``NumSets`` + 1,024 quiet cycles, which
        covers a walk over every set. Most tests end sooner, so in them a stuck term shows only as the IDLE
        check at the end of the test.
-   * - Unregistered link-up input
-     - ``rn_link_up_i`` reaches the walker and the hazard through about 30 logic levels before placement. Timing
-       is met before placement, but the input is not registered at the port.

@@ -95,8 +95,14 @@ module rhn_cfg_regs
   };
 
   // transfer
-  logic                          setup;
+  logic                          psel_q;
+  logic                          penable_q;
+  logic                          pwrite_q;
+  addr_t                         paddr_q;
+  word_t                         pwdata_q;
+  logic            [        3:0] pstrb_q;
   logic                          decide;
+  logic                          decided_q;
   logic                          write;
   word_t                         write_mask;
   word_t                         write_bits;
@@ -138,18 +144,40 @@ module rhn_cfg_regs
   logic                          err_any;
   logic                          err_many;
 
+  // registered APB inputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psel_q    <= 1'b0;
+      penable_q <= 1'b0;
+      pwrite_q  <= 1'b0;
+      paddr_q   <= '0;
+      pwdata_q  <= '0;
+      pstrb_q   <= '0;
+    end else begin
+      psel_q    <= psel_i;
+      penable_q <= penable_i;
+      pwrite_q  <= pwrite_i;
+      paddr_q   <= paddr_i;
+      pwdata_q  <= pwdata_i;
+      pstrb_q   <= pstrb_i;
+    end
+  end
+
   // decode
-  assign setup = psel_i && !penable_i;
-  assign decide = psel_i && !(penable_i && pready_q);
-  assign write = psel_i && penable_i && pwrite_i && pready_q && !pslverr_q;
-  assign write_mask = {{8{pstrb_i[3]}}, {8{pstrb_i[2]}}, {8{pstrb_i[1]}}, {8{pstrb_i[0]}}};
-  assign write_bits = pwdata_i & write_mask;
+  // A transfer is decided once, in its first access cycle, and completes in the next, so every
+  // access takes one wait state. A write takes effect at the end of the completing cycle, so a
+  // request accepted in that cycle still takes the old value. An access seen without its setup
+  // phase, which fell in reset, is decided as well.
+  assign decide = psel_q && !pready_q && (!penable_q || !decided_q);
+  assign write = pready_q && pwrite_q && !pslverr_q;
+  assign write_mask = {{8{pstrb_q[3]}}, {8{pstrb_q[2]}}, {8{pstrb_q[1]}}, {8{pstrb_q[0]}}};
+  assign write_bits = pwdata_q & write_mask;
   assign disable_written = (disable_q & ~way_mask_t'(write_mask)) | way_mask_t'(write_bits);
 
   always_comb begin
     mapped = 1'b1;
     read_value = '0;
-    unique case (paddr_i)
+    unique case (paddr_q)
       AddrId: read_value = IdValue;
       AddrStatus: begin
         read_value[0] = idle_q;
@@ -187,20 +215,19 @@ module rhn_cfg_regs
   end
 
   // A write that would disable every way is refused, because victim choice needs one way.
-  assign reject = !mapped || (pwrite_i && (paddr_i == AddrSfWayDisable) && (disable_written == '1));
+  assign reject = !mapped || (pwrite_q && (paddr_q == AddrSfWayDisable) && (disable_written == '1));
 
-  // Read data and the error response are registered in the setup phase, so the access phase
-  // completes without a wait state and no port path runs through the decoder. They are taken
-  // again in every wait state, because a setup phase seen in reset was not registered.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q  <= 1'b0;
+      decided_q <= 1'b0;
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q <= 1'b1;
+      pready_q  <= decide;
+      decided_q <= pready_q || (decided_q && psel_q && penable_q);
       if (decide) begin
-        prdata_q  <= pwrite_i ? '0 : read_value;
+        prdata_q  <= pwrite_q ? '0 : read_value;
         pslverr_q <= reject;
       end
     end
@@ -223,10 +250,10 @@ module rhn_cfg_regs
     enable_o  = '0;
 
     if (write) begin
-      unique case (paddr_i)
+      unique case (paddr_q)
         AddrQuiesce: begin
-          if (pstrb_i[0]) begin
-            quiesce_d = pwdata_i[0];
+          if (pstrb_q[0]) begin
+            quiesce_d = pwdata_q[0];
           end
         end
         AddrDctEn: begin
@@ -260,7 +287,7 @@ module rhn_cfg_regs
   // reconfiguration done, write one to clear
   always_comb begin
     reconf_done_d = reconf_done_q;
-    if (write && (paddr_i == AddrIrqStatus) && write_bits[IrqReconfDone]) begin
+    if (write && (paddr_q == AddrIrqStatus) && write_bits[IrqReconfDone]) begin
       reconf_done_d = 1'b0;
     end
     if (walk_done_i) begin
@@ -288,7 +315,7 @@ module rhn_cfg_regs
     err_valid_d    = err_valid_q;
     err_overflow_d = err_overflow_q;
     err_first_d    = err_first_q;
-    if (write && (paddr_i == AddrErrStatus)) begin
+    if (write && (paddr_q == AddrErrStatus)) begin
       if (write_bits[0]) begin
         err_valid_d = 1'b0;
         err_first_d = '0;
@@ -357,11 +384,13 @@ module rhn_cfg_regs
   `RHN_ASSERT(AccessAfterSetup, psel_i && penable_i |-> $past(psel_i))
   `RHN_ASSERT(AccessStable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
                             && $stable(pwdata_i))
+  `RHN_ASSERT(OneDecision, pready_q |-> !decide)
+  `RHN_ASSERT(ReadyPulse, pready_q |=> !pready_q)
   `RHN_ASSERT(WayLeft, way_enable_o != '0)
   `RHN_ASSERT(ExitedNotMember, (exit_busy_i & member_q) == '0)
   `RHN_ASSERT(ExitOfMember, (exit_o & ~member_q) == '0)
   `RHN_ASSERT(WayChangesDisjoint, (disable_o & enable_o) == '0)
-  `RHN_COVER(WayDisableRefused, setup && pwrite_i && paddr_i == AddrSfWayDisable && reject)
+  `RHN_COVER(WayDisableRefused, decide && pwrite_q && paddr_q == AddrSfWayDisable && reject)
   `RHN_COVER(ErrorOverflow, err_any && err_valid_q)
 
 endmodule

@@ -171,6 +171,28 @@ module rhn_core
   logic            [     NumErrSources-1:0] err_valid;
   err_event_t      [     NumErrSources-1:0] err;
 
+  // registered port inputs
+  // Link-up and the credit returns are delayed together, which keeps the credit count exact
+  // across a link change.
+  logic                                     rn_link_up_q;
+  logic                                     txsnp_crd_q;
+  logic            [                   1:0] txrsp_crd_q;
+  logic                                     txdat_crd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rn_link_up_q <= 1'b0;
+      txsnp_crd_q  <= 1'b0;
+      txrsp_crd_q  <= '0;
+      txdat_crd_q  <= 1'b0;
+    end else begin
+      rn_link_up_q <= rn_link_up_i;
+      txsnp_crd_q  <= txsnp_crd_i;
+      txrsp_crd_q  <= txrsp_crd_i;
+      txdat_crd_q  <= txdat_crd_i;
+    end
+  end
+
   rhn_ingress #(
       .NumEntries(NumEntries),
       .HomeNodeId(HomeNodeId),
@@ -178,7 +200,7 @@ module rhn_core
   ) u_ingress (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .rn_link_up_i     (rn_link_up_i),
+      .rn_link_up_i     (rn_link_up_q),
       .rn_link_up_o     (rn_link_up_o),
       .rxreq_valid_i    (rxreq_valid_i),
       .rxreq_flit_i     (rxreq_flit_i),
@@ -191,13 +213,13 @@ module rhn_core
       .rxdat_crd_o      (rxdat_crd_o),
       .txsnp_valid_o    (txsnp_valid_o),
       .txsnp_flit_o     (txsnp_flit_o),
-      .txsnp_crd_i      (txsnp_crd_i),
+      .txsnp_crd_i      (txsnp_crd_q),
       .txrsp_valid_o    (txrsp_valid_o),
       .txrsp_flit_o     (txrsp_flit_o),
-      .txrsp_crd_i      (txrsp_crd_i),
+      .txrsp_crd_i      (txrsp_crd_q),
       .txdat_valid_o    (txdat_valid_o),
       .txdat_flit_o     (txdat_flit_o),
-      .txdat_crd_i      (txdat_crd_i),
+      .txdat_crd_i      (txdat_crd_q),
       .sf_ready_i       (sf_ready),
       .cfg_dct_en_i     (cfg_dct_en),
       .cfg_dmt_en_i     (cfg_dmt_en),
@@ -459,7 +481,7 @@ module rhn_core
   logic [NumIdleTerms-1:0] idle_busy;
   logic [IdleCountWidth-1:0] idle_stuck_q[NumIdleTerms];
 
-  assign quiet = live == '0 && !reservations && rn_link_up_o && rn_link_up_i && snp_ready &&
+  assign quiet = live == '0 && !reservations && rn_link_up_o && rn_link_up_q && snp_ready &&
                  rsp_ready && dat_ready;
   assign idle_busy = {
     !mem_idle_i,

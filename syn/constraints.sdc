@@ -4,18 +4,51 @@ set clk_port [get_ports clk_i]
 create_clock -name core_clock -period $clk_period $clk_port
 
 # port budgets as fractions of the period
-# The fabric and memory controller launch and capture at the same edge. A quarter of the period
-# is left to each side of a port, and the minimum values allow for the clock skew of the peer.
-set in_max [expr {0.25 * $clk_period}]
+# The fabric, the memory controller and the APB bridge launch and capture at the same edge. A
+# port that ends or starts in a flop leaves 60% of the period to the peer. The minimum values
+# allow for the clock skew of the peer.
+set registered_max [expr {0.6 * $clk_period}]
+set same_cycle_max [expr {0.25 * $clk_period}]
 set in_min 20
-set out_max [expr {0.25 * $clk_period}]
 set out_min -20
 
+# ports of one top only; the other top has none of them
+proc rhn_ports {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    foreach port [get_ports -quiet $pattern] {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+# inputs
+# Link-up, credit returns and APB are registered at the port. Flits and their valids are
+# written straight into the receive buffers, and AXI R and B go into their own registers.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
-set_input_delay -max $in_max -clock core_clock $data_inputs
+set_input_delay -max $registered_max -clock core_clock $data_inputs
 set_input_delay -min $in_min -clock core_clock $data_inputs
-set_output_delay -max $out_max -clock core_clock [all_outputs]
+
+# AXI ready is used in the cycle it is seen, as the handshake requires. It reaches only the
+# pointers of the two-entry request queues and the sent flags, so it keeps a quarter period.
+set axi_ready [rhn_ports {m_axi_awready_i m_axi_wready_i m_axi_arready_i}]
+if {[llength $axi_ready] > 0} {
+  set_input_delay -max $same_cycle_max -clock core_clock $axi_ready
+  set_input_delay -min $in_min -clock core_clock $axi_ready
+}
+
+# outputs
+# Every output leaves a flop, except the AXI request channels, which leave their queue head
+# through one multiplexer and an empty compare, and keep a quarter period for it.
+set_output_delay -max $registered_max -clock core_clock [all_outputs]
 set_output_delay -min $out_min -clock core_clock [all_outputs]
+
+set axi_requests [rhn_ports {m_axi_aw*_o m_axi_w*_o m_axi_ar*_o m_axi_rready_o}]
+if {[llength $axi_requests] > 0} {
+  set_output_delay -max $same_cycle_max -clock core_clock $axi_requests
+  set_output_delay -min $out_min -clock core_clock $axi_requests
+}
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -33,9 +33,11 @@ Link layer
 
 Each inbound channel has an ``rhn_credit_rx`` buffer of ``RxDepth`` flits and
 each outbound channel or lane an ``rhn_credit_tx`` with up to 15 credits. The
-link is up while ``rn_link_up_o`` and ``rn_link_up_i`` are both high.
-``rn_link_up_o`` is a flip-flop that is low in reset and high from the first
-clock after it. The RXREQ buffer gives credits only while ``sf_ready_i`` is
+link is up while ``rn_link_up_o`` and the registered ``rn_link_up_i`` are both
+high. ``rn_link_up_o`` is a flip-flop that is low in reset and high from the
+first clock after it. ``rhn_core`` registers ``rn_link_up_i`` and the three
+transmit credit inputs before they reach ingress, so the link state and the
+credits move together and the credit count stays exact. The RXREQ buffer gives credits only while ``sf_ready_i`` is
 high. RXRSP and RXDAT are popped every cycle, so they never hold back their
 credits.
 
