@@ -468,6 +468,73 @@ module rhn_core
   );
 
   // checks
+  `RHN_ASSERT_KNOWN(alloc_valid_known, alloc_valid)
+  `RHN_ASSERT_KNOWN(retire_valid_known, retire_valid)
+  `RHN_ASSERT_KNOWN(sf_req_valid_known, sf_req_valid)
+  `RHN_ASSERT_KNOWN(sf_res_valid_known, sf_res_valid)
+  `RHN_ASSERT_KNOWN(sf_done_valid_known, sf_done_valid)
+  `RHN_ASSERT_KNOWN(victim_valid_known, victim_valid)
+  `RHN_ASSERT_KNOWN(walk_valid_known, walk_valid)
+  `RHN_ASSERT_KNOWN(walk_bi_valid_known, walk_bi_valid)
+  `RHN_ASSERT_KNOWN(rsp_event_valid_known, rsp_event_valid)
+  `RHN_ASSERT_KNOWN(dat_event_valid_known, dat_event_valid)
+  `RHN_ASSERT_KNOWN(snp_valid_known, snp_valid)
+  `RHN_ASSERT_KNOWN(rsp_valid_known, rsp_valid)
+  `RHN_ASSERT_KNOWN(dat_valid_known, dat_valid)
+  `RHN_ASSERT_KNOWN(snp_job_valid_known, snp_job_valid)
+  `RHN_ASSERT_KNOWN(snp_done_valid_known, snp_done_valid)
+  `RHN_ASSERT_KNOWN(tx_job_valid_known, tx_job_valid)
+  `RHN_ASSERT_KNOWN(tx_done_valid_known, tx_done_valid)
+  `RHN_ASSERT_KNOWN(mem_read_valid_known, mem_read_valid_o)
+  `RHN_ASSERT_KNOWN(mem_write_valid_known, mem_write_valid_o)
+  `RHN_ASSERT_KNOWN(mem_wr_valid_known, mem_wr_valid_o)
+  `RHN_ASSERT_KNOWN(mem_event_valid_known, {mem_data_valid_i, mem_receipt_valid_i,
+                                            mem_accept_valid_i, mem_write_sent_valid_i,
+                                            mem_dbuf_valid_i, mem_wr_req_valid_i})
+
+  // handshakes between the units
+  `RHN_ASSERT_STABLE_HANDSHAKE(sf_req_hold, sf_req_valid, sf_req_ready, sf_req)
+  `RHN_ASSERT_STABLE_HANDSHAKE(walk_hold, walk_valid, walk_ready, walk_set)
+  `RHN_ASSERT_STABLE_HANDSHAKE(walk_bi_hold, walk_bi_valid, walk_bi_ready, walk_bi)
+  `RHN_ASSERT_STABLE_HANDSHAKE(snp_job_hold, snp_job_valid, snp_job_ready, snp_job)
+  `RHN_ASSERT_STABLE_HANDSHAKE(tx_job_hold, tx_job_valid, tx_job_ready, tx_job)
+  `RHN_ASSERT_STABLE_HANDSHAKE(snp_hold, snp_valid, snp_ready, snp_flit)
+  `RHN_ASSERT_STABLE_HANDSHAKE(rsp_hold, rsp_valid, rsp_ready, rsp_flit)
+  `RHN_ASSERT_STABLE_HANDSHAKE(dat_hold, dat_valid, dat_ready, dat_flit)
+  `RHN_ASSERT_STABLE_HANDSHAKE(mem_read_hold, mem_read_valid_o, mem_read_ready_i, mem_read_o)
+  `RHN_ASSERT_STABLE_HANDSHAKE(mem_write_hold, mem_write_valid_o, mem_write_ready_i, mem_write_o)
+  `RHN_ASSERT_STABLE_HANDSHAKE(mem_dbuf_hold, mem_dbuf_valid_i, mem_dbuf_ready_o, {
+                               mem_dbuf_beat_i, mem_dbuf_data_i})
+  `RHN_ASSERT_STABLE_HANDSHAKE(mem_wr_req_hold, mem_wr_req_valid_i, mem_wr_req_ready_o,
+                               mem_wr_req_i)
+  `RHN_ASSERT_STABLE_HANDSHAKE(mem_wr_hold, mem_wr_valid_o, mem_wr_ready_i, {mem_wr_be_o,
+                                                                             mem_wr_data_o})
+
+  // allocation
+  `RHN_ASSERT_ONEHOT0(one_alloc_source, {victim_valid, walk_bi_valid && walk_bi_ready})
+  `RHN_ASSERT(victim_allocated, victim_valid |-> alloc_valid && alloc.kind == AllocVictimBi)
+  `RHN_ASSERT(walk_bi_allocated,
+              walk_bi_valid && walk_bi_ready |-> alloc_valid && alloc.kind == AllocWalkBi)
+  `RHN_ASSERT(alloc_entry_free, alloc_valid |-> !live[alloc.entry])
+  `RHN_ASSERT(victim_from_reserve, victim_valid |-> u_ingress.reserve_free != '0)
+  `RHN_ASSERT(retire_live, retire_valid |-> live[retire_entry])
+  `RHN_ASSERT(no_alloc_during_clear, alloc_valid |-> sf_ready)
+
+  // events reach live entries only
+  `RHN_ASSERT(rsp_event_live, rsp_event_valid |-> live[rsp_event.entry])
+  `RHN_ASSERT(dat_event_live, dat_event_valid |-> live[dat_event.entry])
+  `RHN_ASSERT(sf_res_live, sf_res_valid |-> live[sf_res.entry])
+  `RHN_ASSERT(snp_done_live, snp_done_valid |-> live[snp_done.entry])
+  `RHN_ASSERT(tx_done_live, tx_done_valid |-> live[tx_done])
+  `RHN_ASSERT(mem_data_live, mem_data_valid_i |-> live[mem_data_i.entry])
+  `RHN_ASSERT(mem_receipt_live, mem_receipt_valid_i |-> live[mem_receipt_i.entry])
+  `RHN_ASSERT(mem_accept_live, mem_accept_valid_i |-> live[mem_accept_i.entry])
+  `RHN_ASSERT(mem_dbuf_live, mem_dbuf_valid_i |-> live[mem_dbuf_beat_i.entry])
+
+  for (genvar bank = 0; bank < SfBanks; bank++) begin : gen_sf_done_check
+    `RHN_ASSERT(sf_done_live, sf_done_valid[bank] |-> live[sf_done[bank].entry])
+  end
+
 `ifdef RHN_ASSERTIONS_ON
   // idle terms
   // Once no entry is live, no grant is reserved, the link is up and every transmit channel
