@@ -436,8 +436,8 @@ Port timing
 
 Every input that feeds control logic is registered at the port, except the
 AXI ready inputs. Cycle *t* is the cycle in which a value is on the port. An
-input registered at the port acts in cycle *t* + 1, and every output comes
-from a register. The synthesis constraints leave 60% of the period to the
+input registered at the port acts in cycle *t* + 1. Every output comes from a
+register, directly or through the multiplexer of a queue head. The synthesis constraints leave 60% of the period to the
 peer on every port except the AXI ready inputs, the AXI request channels and
 ``m_axi_rready``, which leave it a quarter.
 
@@ -463,8 +463,8 @@ peer on every port except the AXI ready inputs, the AXI request channels and
      - ``pready_o`` is high for one cycle per transfer.
    * - ``rn_link_up_i``, ``sn_link_up_i``
      - registered
-     - *t* + 1. A credit or flit that the slice decided in cycle *t* can
-       still leave after the input falls (see Link-up handshake).
+     - *t* + 1. A credit or flit can still leave in the cycle the input falls
+       and in the next (see Link-up handshake).
    * - ``rn_link_up_o``, ``sn_link_up_o``
      - registered
      - See Reset.
@@ -1506,17 +1506,18 @@ the requester joins the tail of its class FIFO unless it is already in it. The
 two class FIFOs hold requesters, not requests, and each requester at most once.
 
 A retried request leaves the RXREQ buffer and its RetryAck waits in a queue of
-four, which takes lane 1 ahead of PCrdGrant. While the queue is full, decode
-stops and the request stays in the buffer. A queued RetryAck holds back new
-requests of its class as a waiting requester does.
+four, which takes lane 1 ahead of PCrdGrant. While the queue is full, a
+request that is to be retried stays in the buffer, and the requests behind it
+wait. A queued RetryAck holds back new requests of its class as a waiting
+requester does.
 
 The RetryAck latency is bounded from the RXREQ credit that the slice returns
 for the retried request. After the link comes up, the slice first gives its
 8 initial credits and then returns credits in the order the flits arrived, so
 the credit of the *n*-th request flit received is the (8 + *n*)-th credit.
-Lane 1 holds a credit in cycle *x* when more credits were returned on
-``txrsp_crd_i[1]`` up to cycle *x* − 2 than lane 1 flits have left up to cycle
-*x*.
+Lane 1 holds a credit in cycle *x* when, since the link came up, more credits
+were returned on ``txrsp_crd_i[1]`` up to cycle *x* − 2 than lane 1 flits have
+left up to cycle *x*.
 
 .. list-table::
    :header-rows: 1

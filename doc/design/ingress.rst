@@ -89,8 +89,9 @@ compare at the end of it.
      - accepted with ``ReqErrProtocol``
 
 An accepted request waits in the buffer while a victim BI or walker BI takes
-the cycle's allocation. A retried request leaves the buffer at once, so decode
-never waits for lane 1. The owed counter and the class queue are updated when
+the cycle's allocation. A retried request leaves the buffer as soon as the
+RetryAck queue has room, and decode waits for lane 1 only while the queue is
+full. The owed counter and the class queue are updated when
 its RetryAck is sent, which keeps lane 1 in decision order, and a queued
 RetryAck blocks new requests of its class as a queue entry does. Decode errors (``ReqErrWrongSlice``, ``ReqErrOpcode``,
 ``ReqErrIoAllocating``, ``ReqErrNonMember``, in this order of precedence) do
