@@ -4,7 +4,8 @@ module rhn_flow
   import rhn_pkg::*;
 #(
     parameter int unsigned NumEntries = 64,
-    parameter node_id_t HomeNodeId = 7'd32
+    parameter node_id_t HomeNodeId = 7'd32,
+    parameter bit DmtSupported = 1'b1
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset synchronously
@@ -313,7 +314,12 @@ module rhn_flow
 
   // the outputs that depend on a lookup result are not used at allocation
   // verilator lint_off PINCONNECTEMPTY
-  rhn_flow_decide u_start (
+  rhn_flow_decide #(
+      .DmtSupported(DmtSupported)
+  ) u_start (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .valid_i            (alloc_valid_q),
       .result_i           (1'b0),
       .kind_i             (fresh.kind),
       .opcode_i           (fresh.opcode),
@@ -367,7 +373,12 @@ module rhn_flow
 
   // lookup and receipt outputs only matter at allocation
   // verilator lint_off PINCONNECTEMPTY
-  rhn_flow_decide u_decide (
+  rhn_flow_decide #(
+      .DmtSupported(DmtSupported)
+  ) u_decide (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(decide_valid),
       .result_i(1'b1),
       .kind_i(decide_request.kind),
       .opcode_i(decide_request.opcode),
@@ -419,7 +430,12 @@ module rhn_flow
   assign out_plan = plan_q[out_entry];
   assign out_hot = hot(snp_done_valid_i, out_entry);
 
-  rhn_flow_outcome u_outcome (
+  rhn_flow_outcome #(
+      .DmtSupported(DmtSupported)
+  ) u_outcome (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .valid_i            (snp_done_valid_i),
       .kind_i             (out_request.kind),
       .opcode_i           (out_request.opcode),
       .src_id_i           (out_request.src_id),

@@ -2,7 +2,18 @@
 
 module rhn_flow_decide
   import rhn_pkg::*;
-(
+#(
+    parameter bit DmtSupported = 1'b1
+) (
+    // clock, reset and valid are seen by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic valid_i,
+    // verilator lint_on UNUSEDSIGNAL
+
     // allocation (0) or lookup result (1)
     input logic result_i,
 
@@ -315,5 +326,87 @@ module rhn_flow_decide
   assign update_now_o = result_i && !snp_valid_o && dir_write;
   assign update_invalidate_o = dir_invalidate;
   assign update_state_o = dir_state;
+
+`ifdef RHN_ASSERTIONS_ON
+  logic forward_op;
+  logic read_decision;
+  logic lookup_decision;
+  logic path_forward;
+  logic path_snoop;
+  logic path_parallel;
+  logic path_memory;
+  logic one_read_path;
+  logic one_follow_up;
+  logic forward_target;
+  logic one_first_job;
+
+  function automatic logic single_holder(dir_state_t state);
+    cluster_mask_t owner_only;
+    owner_only = '0;
+    owner_only[state.owner] = 1'b1;
+    return !state.unique_owner || (state.owner_valid && state.sharers == owner_only);
+  endfunction
+
+  assign forward_op = snp_op_o inside {SnpSharedFwd, SnpCleanFwd, SnpNotSharedDirtyFwd, SnpOnceFwd,
+                                       SnpUniqueFwd};
+  assign lookup_decision = valid_i && result_i && is_request;
+  assign read_decision = lookup_decision && (shared_read || unique_read ||
+      (opcode_i inside {ReqReadOnce, ReqReadOnceCleanInvalid, ReqReadOnceMakeInvalid}));
+
+  // read paths
+  assign path_forward = snp_valid_o && forward_op && !mrd_valid_o && after_read_o;
+  assign path_snoop = snp_valid_o && !forward_op && !mrd_valid_o && after_read_o;
+  assign path_parallel = snp_valid_o && mrd_valid_o && txd_sep_o && after_rsp_o;
+  assign path_memory = mrd_valid_o && !snp_valid_o && !txd_sep_o;
+  assign one_read_path = $onehot({path_forward, path_snoop, path_parallel, path_memory});
+  assign one_follow_up = (snp_valid_o == (after_read_o || after_rsp_o)) &&
+                         !(after_read_o && after_rsp_o);
+  assign one_first_job = $onehot0({comp_now_o, snp_valid_o, mrd_valid_o});
+  assign forward_target = holder && $onehot(holder_bit) && snp_targets_o == holder_bit;
+
+  `RHN_ASSERT(OneReadPath, read_decision |-> one_read_path)
+  `RHN_ASSERT(OneLookupPath, lookup_decision |-> $onehot0({comp_now_o, snp_valid_o, path_memory}))
+  `RHN_ASSERT(OneFollowUp, lookup_decision |-> one_follow_up)
+  `RHN_ASSERT(OneAllocationPath, (valid_i && !result_i) |-> one_first_job)
+  `RHN_ASSERT(LookupFirst,
+              (valid_i && !result_i && needs_lookup_o) |-> !snp_valid_o && !mrd_valid_o)
+  `RHN_ASSERT(MakeReadUniquePath,
+              (lookup_decision && make_unique_listed) |-> comp_now_o != snp_valid_o)
+
+  // snoop targets
+  `RHN_ASSERT(SnoopTargets, (valid_i && snp_valid_o) |-> snp_targets_o != '0)
+  `RHN_ASSERT(NoSnoopOfRequester, (valid_i && snp_valid_o) |-> (snp_targets_o & requester) == '0)
+  `RHN_ASSERT(ForwardNeedsDct, (valid_i && snp_valid_o && forward_op) |-> dct_en_i)
+  `RHN_ASSERT(ForwardToHolder, (valid_i && snp_valid_o && forward_op) |-> forward_target)
+  `RHN_ASSERT(UniqueForwardAlone,
+              (valid_i && snp_valid_o && snp_op_o == SnpUniqueFwd) |-> others == holder_bit)
+
+  // memory path
+  `RHN_ASSERT(DirectNeedsDmt,
+              (valid_i && mrd_valid_o && mrd_kind_o != MemReadHome) |-> dmt_en_i && DmtSupported)
+  `RHN_ASSERT(DirectSepParallel,
+              (valid_i && mrd_valid_o && mrd_kind_o == MemReadDirectSep) |-> txd_sep_o)
+  `RHN_ASSERT(HomeDataSent,
+              (valid_i && mrd_valid_o) |-> txd_on_data_o == (mrd_kind_o == MemReadHome))
+
+  // MakeInvalid never writes its snoop data
+  `RHN_ASSERT(MakeInvalidDiscards,
+              (lookup_decision && opcode_i == ReqMakeInvalid) |-> after_discard_o && !after_write_o)
+  `RHN_ASSERT(DiscardWithoutWrite, (valid_i && after_discard_o) |-> !wdata_write_o)
+
+  // directory
+  `RHN_ASSERT(UniqueHasOneSharer, (valid_i && update_now_o) |-> single_holder(update_state_o))
+
+  `RHN_COVER(ForwardShared, valid_i && snp_valid_o && forward_op && shared_read)
+  `RHN_COVER(ForwardUnique, valid_i && snp_valid_o && snp_op_o == SnpUniqueFwd)
+  `RHN_COVER(ForwardOnce, valid_i && snp_valid_o && snp_op_o == SnpOnceFwd)
+  `RHN_COVER(UniqueNotForwarded,
+             lookup_decision && unique_read && holder && dct_en_i && clean_others != '0)
+  `RHN_COVER(ParallelRead, read_decision && path_parallel)
+  `RHN_COVER(DirectRead, valid_i && mrd_valid_o && mrd_kind_o == MemReadDirect)
+  `RHN_COVER(DirectSepRead, valid_i && mrd_valid_o && mrd_kind_o == MemReadDirectSep)
+  `RHN_COVER(MakeInvalidDecided, lookup_decision && opcode_i == ReqMakeInvalid)
+  `RHN_COVER(UniqueUpdateNow, valid_i && update_now_o && update_state_o.unique_owner)
+`endif
 
 endmodule

@@ -364,4 +364,22 @@ module rhn_flow_engine
   `RHN_ASSERT(AllocDoneExpected, ((alloc_done_hot_i | replay_hot_i) & ~alloc_wait_q) == '0)
   `RHN_COVER(RetireBackToBack, retire_valid_o && retire_pick_valid)
 
+`ifdef RHN_ASSERTIONS_ON
+  // memory writes owed by an entry, from the plan until the write data has left
+  entry_mask_t write_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_owed_q <= '0;
+    end else begin
+      write_owed_q <= (write_owed_q & ~wsent_hot_i) |
+          when(out_mwr_now_i || out_mwr_on_data_i, out_hot_i) | wdata_done;
+    end
+  end
+
+  `RHN_ASSERT(WriteBeforeRetire, (retire_hot & write_owed_q) == '0)
+  `RHN_ASSERT(WriteOwedLive, (write_owed_q & ~live_q) == '0)
+  `RHN_COVER(OwedWriteSent, (write_owed_q & wsent_hot_i) != '0)
+`endif
+
 endmodule

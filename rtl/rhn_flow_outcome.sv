@@ -2,7 +2,18 @@
 
 module rhn_flow_outcome
   import rhn_pkg::*;
-(
+#(
+    parameter bit DmtSupported = 1'b1
+) (
+    // clock, reset and valid are seen by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic valid_i,
+    // verilator lint_on UNUSEDSIGNAL
+
     // entry
     input alloc_kind_e kind_i,
     input req_op_e opcode_i,
@@ -113,5 +124,52 @@ module rhn_flow_outcome
   );
 
   assign update_o = update_later_i && dir_write;
+
+`ifdef RHN_ASSERTIONS_ON
+  logic direct_allowed;
+  logic dirty_kept;
+  logic one_read_follow_up;
+  logic holder_kept_unique;
+
+  function automatic logic single_holder(dir_state_t state);
+    cluster_mask_t owner_only;
+    owner_only = '0;
+    owner_only[state.owner] = 1'b1;
+    return !state.unique_owner || (state.owner_valid && state.sharers == owner_only);
+  endfunction
+
+  assign direct_allowed = mrd_kind_o == MemReadDirect && dmt_en_i && DmtSupported &&
+                          !result_i.data_partial;
+  assign dirty_kept = dirty_data && !after_discard_i && !write_unique;
+  assign one_read_follow_up = $onehot({result_i.forwarded, txd_now_o, mrd_valid_o});
+  assign holder_kept_unique = update_state_o.unique_owner &&
+                              (result_i.kept_unique & snp_targets_i) != '0;
+
+  // follow-up paths
+  `RHN_ASSERT(OneReadFollowUp, (valid_i && after_read_i) |-> one_read_follow_up)
+  `RHN_ASSERT(NoDataWithoutRead,
+              (valid_i && !after_read_i) |-> !mrd_valid_o && !txd_now_o && !txd_on_data_o)
+  `RHN_ASSERT(OneCompletion, valid_i |-> !(comp_now_o && comp_on_write_o))
+  `RHN_ASSERT(DirectNeedsDmt,
+              (valid_i && mrd_valid_o && mrd_kind_o != MemReadHome) |-> direct_allowed)
+
+  // dirty data at the home
+  `RHN_ASSERT(DirtyDataWritten, (valid_i && dirty_kept) |-> mwr_now_o || mwr_on_data_o)
+  `RHN_ASSERT(ForwardDataWritten, (valid_i && result_i.forward_data) |-> mwr_now_o)
+  `RHN_ASSERT(DiscardNotWritten,
+              (valid_i && after_discard_i) |-> !mwr_now_o && !mwr_on_data_o && !comp_on_write_o)
+
+  // directory
+  `RHN_ASSERT(UniqueHasOneSharer, (valid_i && update_o) |-> single_holder(update_state_o))
+
+  `RHN_COVER(ForwardDone, valid_i && after_read_i && result_i.forwarded)
+  `RHN_COVER(ForwardWithData, valid_i && result_i.forward_data)
+  `RHN_COVER(FailedForwardDirect, valid_i && mrd_valid_o && mrd_kind_o == MemReadDirect)
+  `RHN_COVER(PartialMerge, valid_i && after_read_i && mrd_valid_o && mwr_on_data_o)
+  `RHN_COVER(DirtyDataWrite, valid_i && dirty_data && mwr_now_o)
+  `RHN_COVER(DirtyDataDiscarded, valid_i && dirty_data && after_discard_i)
+  `RHN_COVER(HolderKeptUnique, valid_i && update_later_i && holder_kept_unique)
+  `RHN_COVER(UniqueUpdate, valid_i && update_o && update_state_o.unique_owner)
+`endif
 
 endmodule

@@ -19,7 +19,7 @@ Structure
      - Contents
    * - ``rhn_flow``
      - Allocation register, request table, plan storage, the two decision
-       instances, the snoop outcome stage and the merge mark.
+       instances and the snoop outcome stage.
    * - ``rhn_flow_decide``
      - Combinational plan of an entry, at allocation (entries that need no
        lookup, and the early completion of WriteBack and Evict) or from a
@@ -38,8 +38,8 @@ Structure
    * - ``rhn_flow_retire``
      - Round-robin retirement pick and the registered ``retire_valid_o``.
    * - ``rhn_flow_events``
-     - Decoding of filter, memory, CompAck, write-data and UC snoop response
-       events into entry masks, and the error report.
+     - Decoding of filter, memory, CompAck and write-data events into entry
+       masks, and the error report.
 
 Entry state
 -----------
@@ -158,10 +158,9 @@ TXRSP lane 0 carries both ReadReceipt and completions. When both are pending
 for one entry, the ReadReceipt is picked first, which gives the order the
 error completion requires.
 
-The merge mark ``merge_valid_o`` is registered from the snoop outcome when
-partial data has arrived. The home read that merges under it is set pending
-in the same cycle and therefore reaches the memory port at least one cycle
-after the mark.
+The home read that merges partial snoop data is set pending by the snoop
+outcome, after both beats of the partial data have arrived. ``rhn_dbuf`` keeps
+the snoop bytes under its byte-valid mask when the memory beats are written.
 
 Directory encoding
 ------------------
@@ -231,7 +230,7 @@ Snoop responses and snoop data are checked by ``rhn_snoop``. When both errors
 occur in one cycle, the second is reported in the next cycle.
 
 ``idle_o`` is high when no entry is live, no allocation is in the allocation
-register, and no retirement, merge mark or error report is in flight.
+register, and no retirement or error report is in flight.
 
 Assertions
 ----------
@@ -241,6 +240,44 @@ one retirement a cycle and only of a live head entry, that every job is for a
 live entry that is head of its line, at most one outstanding snoop job per
 entry, that every inbound event matches a waiting bit, and that data the home
 sends never carries PassDirty.
+
+The decision and outcome stages check every plan they make against the rules
+of the Transactions chapter. They take a valid input for this purpose
+(``alloc_valid_q``, the lookup result of a waiting entry, or ``snp_done_valid_i``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Property
+     - Module
+   * - A read takes exactly one path: forwarding snoop, data snoop, snoops
+       with a parallel memory read, or memory alone. A snoop has exactly one
+       follow-up, and the outcome of a read snoop ends in exactly one of
+       forward, snoop data or memory read.
+     - ``rhn_flow_decide``, ``rhn_flow_outcome``
+   * - A forwarding snoop needs DCT in the entry's snapshot and goes to the
+       holder alone, never to the requester. No snoop targets the requester.
+     - ``rhn_flow_decide``
+   * - SnpUniqueFwd is sent only when the holder is the only other listed
+       cluster.
+     - ``rhn_flow_decide``
+   * - A direct read (ReadNoSnp or ReadNoSnpSep to the subordinate) needs DMT
+       in the snapshot and ``DmtSupported``. A merge always reads through the
+       home.
+     - ``rhn_flow_decide``, ``rhn_flow_outcome``
+   * - Dirty snoop data is written to memory, except under MakeInvalid, which
+       discards it, and WriteUnique, whose own write carries it.
+     - ``rhn_flow_outcome``
+   * - An entry with a planned memory write retires only after its write data
+       has been sent.
+     - ``rhn_flow_engine``
+   * - A directory update of the unique kind lists exactly one cluster, its
+       owner.
+     - ``rhn_flow_decide``, ``rhn_flow_outcome``
+
+``DmtSupported`` is a parameter of ``rhn_flow`` and of both stages, with a
+default of 1.
 
 Verification status
 -------------------
@@ -253,3 +290,10 @@ forward served by DMT, partial snoop data merged over a home read, a
 WriteBackFull, a WriteUniquePtl with a dirty holder, an allocation replay, an
 ordered erroneous ReadOnce and an unexpected CompAck. The smoke simulation is
 not part of the test suite.
+
+The unit also runs in the dmt top-level testbench with assertions on
+(``make test VARIANT=dmt``). In that suite the condition of every assertion
+of ``rhn_flow_decide``, ``rhn_flow_outcome`` and ``rhn_flow_engine`` is met at
+least once. The MakeInvalid check has seen only outcomes without snoop data,
+because no test lets a MakeInvalid meet a writeback, which is the one case in
+which a snoopee answers it with data.
