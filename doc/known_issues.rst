@@ -71,9 +71,6 @@ Missing features and checks
    * - Rumur message model scope
      - The default ``make model`` run leaves out ReadOnceCleanInvalid, WriteUnique, CleanShared, CleanInvalid and
        MakeInvalid, which were checked only with two clusters, and it runs close to the five-minute limit.
-   * - Rumur pipeline model
-     - It was not re-run after the filter gained one issue slot a cycle and its own rule for the RAM port
-       conflict. Its hazard writes a row one cycle later than ``rhn_hazard`` does.
 
 Weaknesses
 ----------

@@ -21,10 +21,14 @@ fails the target.
      - ``model/rhn_protocol.m``
      - 2,632,375
      - 3 min 44 s to 4 min 3 s on 2 threads, depending on machine load
-   * - Filter pipeline
+   * - Filter pipeline, two request ports
      - ``model/rhn_pipeline.m``
-     - 215,019
-     - about 45 s on 2 threads
+     - 462,151
+     - 1 min 38 s
+   * - Filter pipeline, one request port (``REQUEST_PORTS`` = 1)
+     - ``model/rhn_pipeline.m``
+     - 394,608
+     - 1 min 43 s
 
 Message protocol model
 ----------------------
@@ -114,12 +118,16 @@ Filter pipeline model
 ---------------------
 
 The model holds one filter bank with one set of two ways, four lines that map
-to that set, four tracker entries of which one is the victim reserve, and the
-hazard chains of those entries. Every rule of the model is one clock cycle.
-The cycle's inputs are chosen freely: a new request or none, the operation the
-bank grants or none, and the entry whose flow completes or none. Everything
-else in the cycle follows from the registers, so every interleaving of
-requests, grants and responses that the pipeline can see is explored.
+to that set, four tracker entries of which one is the victim reserve, the
+hazard chains of those entries, the request ports of the flow engines and the
+request queues of the bank. Every cycle is two rules. The first chooses the
+grant of each request port, and the second chooses the cycle's other inputs
+and runs the cycle. The inputs are a new request or none, the entry whose flow
+completes or none, and whether a lookup that wants the issue slot wins it
+against the other banks. A port grants whenever an entry waits for it and its
+queue has room. Everything else in the cycle follows from the registers, so
+every interleaving of requests, port grants, lost issue slots and responses
+that the pipeline can see is explored.
 
 Sizes
 ~~~~~
@@ -145,8 +153,15 @@ Sizes
    * - ``CLUSTER_COUNT``
      - 1
      - caching clusters
+   * - ``QUEUE_DEPTH``
+     - 2
+     - depth of each bank queue, so that queues fill
+   * - ``REQUEST_PORTS``
+     - 2
+     - 2 for a lookup port and an update port, 1 for the single port and
+       queue of the earlier design
    * - ``DRAIN_LIMIT``
-     - 40
+     - 48
      - cycles allowed for the drain check
 
 Lines, clusters and entries are scalarsets, so states that differ only by a
@@ -158,7 +173,7 @@ the smallest size that reaches replays on an empty reserve.
 Pipeline
 ~~~~~~~~
 
-An operation granted in cycle N goes through the following stages.
+An operation taken by the bank in cycle N goes through the following stages.
 
 .. list-table::
    :header-rows: 1
@@ -168,19 +183,20 @@ An operation granted in cycle N goes through the following stages.
      - Work
    * - N
      - ARB
-     - grant of one queued LOOKUP or UPDATE
+     - choice of a queue head, RAM read address
    * - N+1
      - RD
-     - read of the whole set
+     - set from the RAM, with the write of cycle N+1 bypassed in
    * - N+2
      - CMP
      - tag compare, lookup result, victim candidate
    * - N+3
      - CHK
-     - candidate line against live lines and recent insertions, reserve check
+     - candidate line against the hazard rows and the insertion of N+3,
+       reserve check
    * - N+4
      - WR
-     - set written, victim BI inserted
+     - set written or replay reported, victim BI inserted
 
 Every write takes the whole set. When a write is made, the set it writes
 replaces the copy held by every younger operation in RD, CMP and CHK at the
@@ -188,13 +204,18 @@ next edge. The candidate is the lowest invalid way, or, if the set is full,
 the way after the bank's victim pointer. The pointer moves to the candidate
 way when a victim is taken and on every replay.
 
-The model's hazard compares an insertion of cycle N with its rows and with
-the insertion of cycle N-1, which takes priority, and writes the row at the
-end of cycle N+1 from the registered result. ``rhn_hazard`` writes the row at
-the end of cycle N instead (see rhn_hazard, Operation). The two give the same
-chains and the same answers to the victim check, and a new entry becomes head
-one cycle later in the model. A victim BI inserts in the WR cycle, and ingress
-waits in that cycle.
+The model's hazard matches ``rhn_hazard``. An insertion compares its line
+with the tail rows and writes its own row at the end of the same cycle, and a
+new entry that is head at once may request in the next cycle. A victim BI
+inserts in the WR cycle, and ingress waits in that cycle.
+
+The bank takes its operation as follows. Nothing is taken in a cycle in which
+WR writes the set. With two ports, the head of the update queue is taken,
+unless the lookup queue also holds a request and the previous operation taken
+was an update, in which case the lookup goes first. A lookup is taken only if
+it wins the issue slot, and the update head is taken when it loses. With one
+port, the head of the one queue is taken, a lookup again only with the issue
+slot.
 
 Rules fixed by the model
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -202,27 +223,29 @@ Rules fixed by the model
 The following rules were fixed with the model, which assumes them and checks
 them.
 
-- The RAM of a bank is one-port. The bank grants no operation in a cycle in
-  which the operation in CHK may write, which is every UPDATE and every
-  allocating miss. A read therefore never meets a write.
-- CHK compares the candidate line against every live row, the insertion of the
-  previous cycle and the insertion of its own cycle, including a victim BI
-  that the WR stage inserts in that cycle.
+- The RAM of a bank is one-port. The bank takes no operation in a cycle in
+  which WR writes, and a replayed allocation does not write. An operation
+  taken in the cycle before a write reads the RAM and takes the written set
+  by bypass in RD.
+- CHK compares the candidate line against every live row and the insertion
+  of its own cycle. The victim BI of the allocation in WR in that cycle is
+  that insertion.
 - CHK takes the candidate line and its valid bit from its own copy of the set,
   which holds every write up to the previous cycle, and not from the CMP
   result. CHK also replays when the operation in WR writes the candidate way
   in the same cycle.
 - The reserve is available in CHK when it holds more entries than the claims
   in WR in that cycle.
-- A replay returns the entry to the bank queue as an allocating lookup. The
-  lookup result and the flow started at the first CMP stand.
-- An UPDATE is queued only after both the flow and the allocation are done,
-  because it needs the way.
+- A replay is reported in WR, and the entry then requests an SfAllocate on
+  the update port. The lookup result and the flow started at the first CMP
+  stand.
+- An UPDATE is requested only after both the flow and the allocation are
+  done, because it needs the way.
 - A retired entry stays off the free list for one cycle, and the free list
   refills the victim reserve first.
 - A head that retires in cycle N makes its successor head at the end of
-  cycle N. A new entry whose matched tail retired in cycle N-1 or retires in
-  cycle N is head at the end of cycle N.
+  cycle N. A new entry whose matched tail retires in cycle N is head at the
+  end of cycle N.
 
 Environment
 ~~~~~~~~~~~
@@ -245,6 +268,8 @@ Checks
      - Kind
    * - at most one head per line
      - invariant
+   * - at most one filter operation per line is queued or in the pipeline
+     - invariant
    * - every copy held by a cluster is listed in the filter, in a live BI, or
        is the requester's own copy of a read whose UPDATE is not yet written
      - invariant
@@ -263,25 +288,29 @@ Checks
      - assertion in WR
    * - one line is held in at most one way
      - assertion in CMP
-   * - an insertion never links behind an index that has been freed
-     - assertion in the hazard write
+   * - a read and a write never meet on the RAM port
+     - assertion in ARB
+   * - no push into a full queue
+     - assertion at the port
    * - from every state, with no new requests, a response in every cycle in
-       which one is possible and a grant in every cycle in which one is
-       allowed, every entry retires within ``DRAIN_LIMIT`` cycles
+       which one is possible, a grant on every port that has a waiting entry
+       and room, and every issue slot won, every entry retires within
+       ``DRAIN_LIMIT`` cycles
      - drain rule
    * - no state without a successor, other than itself
      - deadlock check of rumur
 
 The drain rule runs from every reachable state and restores the state after
 it. Because each of its cycles is also a cycle of the model, it shows that
-every reachable state can return to an idle slice. The longest drain found is
-33 cycles. The liveness check of rumur was not used, because its fixed point
-over this state space does not finish in the time limit.
+every reachable state can return to an idle slice. The liveness check of
+rumur was not used, because its fixed point over this state space does not
+finish in the time limit.
 
 Cover points
 ~~~~~~~~~~~~
 
-Every cover point below is hit in the run.
+Every cover point below is hit in the run with two ports. With one port the
+two that need both queues are hit at once.
 
 .. list-table::
    :header-rows: 1
@@ -294,14 +323,24 @@ Every cover point below is hit in the run.
      - victim candidate owned by a live entry
    * - replay on an empty victim reserve
      - every reserve entry taken by a live BI
-   * - allocation waits on an empty victim reserve
-     - replayed allocation queued while the reserve is empty
+   * - write bypassed into the read stage
+     - operation taken in the cycle before a write
    * - write bypassed into the compare stage
      - allocating lookup two cycles behind a write
    * - write bypassed into the check stage
      - allocating lookup one cycle behind a write
+   * - issue in the cycle before a set write
+     - the bank takes an operation while WR is one cycle away
+   * - lookup taken with both queues ready
+     - a lookup goes first after an update
+   * - both ports push in one cycle
+     - lookup and update requests enter the queues together
+   * - bank queue full
+     - a port waits for room
    * - data sent before the allocation is done
      - read completed from memory while its allocation is pending
+   * - allocation waits on an empty victim reserve
+     - replayed allocation waiting while the reserve is empty
    * - request queued behind a back-invalidation
      - request to a victim line waiting for its BI
 
@@ -311,9 +350,14 @@ Left out
 The model leaves out the following, and the reason for each is its size or
 that another check covers it.
 
-- Other banks and sets. With four banks, two banks can want a victim in the
-  same cycle, and only one of them takes it. That arbitration is covered by
-  the filter unit testbench, not by this model.
+- Other banks and sets. Another bank appears only as a lost issue slot. With
+  four banks, two banks can want a victim probe in the same cycle, and only
+  one of them takes it. That arbitration is covered by the filter unit
+  testbench, not by this model.
+- The pick and hold registers of the flow's request ports. A port grant
+  places the request in the bank queue at the end of the cycle.
+- The direct path of a new head, which in the model requests in the cycle
+  after its insertion like any other head.
 - Disabled ways, the walker and its WALK operations, and walker BIs.
 - The protocol itself. Flows are reduced to one response, and the grant table,
   snoop outcomes and memory are in the message protocol model.
@@ -323,7 +367,6 @@ that another check covers it.
 - Writebacks, evictions and silent drops of copies, which only remove holders
   and cannot break coverage.
 - Resets. The model starts from a cleared filter and an empty tracker.
-
 
 Counterexamples and directed tests
 ----------------------------------
@@ -425,7 +468,11 @@ tests of the top-level testbench, and the pipeline cases are tests of the
      - free-list delay removed in the pipeline model
      - planned
 
-The free-list delay is needed in the model because the model's hazard makes
-a link from a compare registered one cycle earlier. ``rhn_hazard`` makes the
-link in the cycle of the insertion, so the hazard itself does not need the
-delay, and the ingress keeps it.
+The last row was found by an earlier version of the model, whose hazard made
+the link from a compare registered one cycle earlier. The present model links
+in the cycle of the insertion, as ``rhn_hazard`` does, and keeps the free-list
+delay of the ingress. With ``CHECK_CURRENT_INSERTION`` = false the present
+model stops at the assertion that a head never looks up a line whose BI is
+live, and with ``RECHECK_CANDIDATE`` = false at the assertion that an
+allocation overwrites only the line it checked. The runs with one and with two
+request ports found no other counterexample.

@@ -4,10 +4,15 @@ const
   ENTRY_COUNT: 4;
   RESERVE_COUNT: 1;
   WAY_COUNT: 2;
-  DRAIN_LIMIT: 40;
+  DRAIN_LIMIT: 48;
+  QUEUE_DEPTH: 2;
 
-  -- false compares the victim only against the insertions of the two
-  -- previous cycles
+  -- 1 gives the flow one request port and the bank one queue, 2 gives a
+  -- lookup port and an update port with a queue each
+  REQUEST_PORTS: 2;
+
+  -- false compares the victim only against the rows of the hazard, and not
+  -- against the insertion of its own cycle
   CHECK_CURRENT_INSERTION: true;
 
   -- false keeps the victim candidate of the compare stage unchanged and
@@ -21,6 +26,9 @@ type
   way_t: 0..WAY_COUNT - 1;
   reserve_t: 0..RESERVE_COUNT;
   count_t: 0..ENTRY_COUNT;
+  port_t: 0..1;
+  depth_t: 0..QUEUE_DEPTH;
+  position_t: 0..QUEUE_DEPTH - 1;
   sharers_t: array[cluster_t] of boolean;
 
   way_rec_t: record
@@ -32,22 +40,30 @@ type
   set_t: array[way_t] of way_rec_t;
 
   kind_t: enum {READ, INVALIDATE, BACK_INVALIDATE};
-  slot_t: enum {FREE, INSERTING, LIVE, COOLING};
+  slot_t: enum {FREE, LIVE, COOLING};
   filter_t: enum {
     WAITING,
+    LOOKUP_PENDING,
     LOOKUP_QUEUED,
     LOOKUP,
     ALLOCATING,
+    ALLOC_PENDING,
     ALLOC_QUEUED,
     REISSUE,
     READY,
+    UPDATE_PENDING,
     UPDATE_QUEUED,
     UPDATE,
     DONE
   };
   flow_t: enum {FLOW_IDLE, FLOW_RUN, FLOW_DONE};
-  link_t: enum {LINK_NONE, LINK_PREVIOUS, LINK_TAIL};
   op_kind_t: enum {OP_LOOKUP, OP_UPDATE};
+  arrive_kind_t: enum {ARRIVE_NONE, ARRIVE_READ, ARRIVE_INVALIDATE};
+
+  queue_t: record
+    count: depth_t;
+    slots: array[position_t] of entry_t;
+  end;
 
   entry_rec_t: record
     slot: slot_t;
@@ -72,14 +88,13 @@ type
     way: way_t;
     victim: boolean;
     victim_line: line_t;
+    replay: boolean;
   end;
 
   insertion_t: record
     valid: boolean;
     line: line_t;
     entry: entry_t;
-    link: link_t;
-    pred: entry_t;
   end;
 
 var
@@ -87,7 +102,8 @@ var
   pointer: way_t;
   reserve: reserve_t;
   entries: array[entry_t] of entry_rec_t;
-  insertion: insertion_t;
+  queues: array[port_t] of queue_t;
+  last_update: boolean;
   rd: op_t;
   cmp: op_t;
   chk: op_t;
@@ -99,10 +115,15 @@ var
   arrive_kind: kind_t;
   arrive_line: line_t;
   arrive_requester: cluster_t;
-  grant: boolean;
-  grant_entry: entry_t;
+  grant: array[port_t] of boolean;
+  grant_entry: array[port_t] of entry_t;
+  slot: boolean;
   respond: boolean;
   respond_entry: entry_t;
+
+  -- the port grants of a cycle are chosen by a rule of their own, which keeps
+  -- the number of rule instances small
+  granted: boolean;
 
 -- helpers
 function FreeCount(): count_t;
@@ -128,20 +149,51 @@ begin
   error "no free entry";
 end;
 
+-- a stand-in for "no choice" where a ruleset ranges over a scalarset
+function FirstEntry(e: entry_t): boolean;
+begin
+  for i: entry_t do
+    return i = e;
+  end;
+  return false;
+end;
+
+function FirstCluster(c: cluster_t): boolean;
+begin
+  for i: cluster_t do
+    return i = c;
+  end;
+  return false;
+end;
+
+function FirstLine(l: line_t): boolean;
+begin
+  for i: line_t do
+    return i = l;
+  end;
+  return false;
+end;
+
 function Writes(op: op_t): boolean;
 begin
-  return op.valid & (op.kind = OP_UPDATE | op.allocate);
+  return op.valid & !op.replay & (op.kind = OP_UPDATE | op.allocate);
+end;
+
+-- the set write of this cycle, which holds the one RAM port
+function WriteNow(): boolean;
+begin
+  return Writes(wr);
 end;
 
 function VictimInsertion(): boolean;
 begin
-  return wr.valid & wr.kind = OP_LOOKUP & wr.allocate & wr.victim;
+  return Writes(wr) & wr.kind = OP_LOOKUP & wr.allocate & wr.victim;
 end;
 
 function BackInvalidateLive(line: line_t): boolean;
 begin
   return exists i: entry_t do
-    (entries[i].slot = INSERTING | entries[i].slot = LIVE)
+    entries[i].slot = LIVE
     & entries[i].kind = BACK_INVALIDATE
     & entries[i].line = line
   end;
@@ -152,6 +204,18 @@ begin
   return r.flow = FLOW_DONE & (r.kind = BACK_INVALIDATE | r.filter = DONE);
 end;
 
+function InFlight(r: entry_rec_t): boolean;
+var
+  f: filter_t;
+begin
+  if r.slot != LIVE | r.kind = BACK_INVALIDATE then
+    return false;
+  end;
+  f := r.filter;
+  return f = LOOKUP_QUEUED | f = LOOKUP | f = ALLOCATING | f = ALLOC_QUEUED
+    | f = REISSUE | f = UPDATE_QUEUED | f = UPDATE;
+end;
+
 function Covered(line: line_t; cluster: cluster_t): boolean;
 begin
   if exists w: way_t do
@@ -160,7 +224,7 @@ begin
     return true;
   end;
   return exists i: entry_t do
-    (entries[i].slot = INSERTING | entries[i].slot = LIVE)
+    entries[i].slot = LIVE
     & entries[i].line = line
     & ((entries[i].kind = BACK_INVALIDATE & entries[i].state[cluster])
        | (entries[i].kind = READ
@@ -177,8 +241,95 @@ begin
   if r.kind = BACK_INVALIDATE then
     r.flow := FLOW_RUN;
   else
-    r.filter := LOOKUP_QUEUED;
+    r.filter := LOOKUP_PENDING;
   end;
+end;
+
+-- request ports and bank queues
+function QueueOf(f: filter_t): port_t;
+begin
+  if REQUEST_PORTS = 1 | f = LOOKUP_PENDING | f = LOOKUP_QUEUED then
+    return 0;
+  end;
+  return 1;
+end;
+
+function PortPending(e: entry_t; p: port_t): boolean;
+var
+  f: filter_t;
+begin
+  if entries[e].slot != LIVE | entries[e].kind = BACK_INVALIDATE then
+    return false;
+  end;
+  f := entries[e].filter;
+  return (f = LOOKUP_PENDING | f = ALLOC_PENDING | f = UPDATE_PENDING)
+    & QueueOf(f) = p;
+end;
+
+function PortReady(p: port_t): boolean;
+begin
+  return queues[p].count < QUEUE_DEPTH;
+end;
+
+function PortWants(p: port_t): boolean;
+begin
+  return PortReady(p) & exists i: entry_t do PortPending(i, p) end;
+end;
+
+procedure Push(var q: queue_t; e: entry_t);
+begin
+  assert q.count < QUEUE_DEPTH "push into a full queue";
+  q.slots[q.count] := e;
+  q.count := q.count + 1;
+end;
+
+procedure Pop(var q: queue_t);
+begin
+  assert q.count > 0 "pop from an empty queue";
+  for i: position_t do
+    if i + 1 < q.count then
+      q.slots[i] := q.slots[i + 1];
+    end;
+  end;
+  q.count := q.count - 1;
+  undefine q.slots[q.count];
+end;
+
+-- the queue the bank takes its operation from, or -1
+function IssueQueue(won: boolean): -1..1;
+var
+  lookup_ready: boolean;
+  update_ready: boolean;
+  prefer_lookup: boolean;
+begin
+  if WriteNow() then
+    return -1;
+  end;
+  if REQUEST_PORTS = 1 then
+    if queues[0].count = 0 then
+      return -1;
+    end;
+    if entries[queues[0].slots[0]].filter = LOOKUP_QUEUED & !won then
+      return -1;
+    end;
+    return 0;
+  end;
+  lookup_ready := queues[0].count > 0;
+  update_ready := queues[1].count > 0;
+  prefer_lookup := lookup_ready & (!update_ready | last_update);
+  if prefer_lookup & won then
+    return 0;
+  end;
+  if update_ready then
+    return 1;
+  end;
+  return -1;
+end;
+
+-- a lookup that would issue if it won the issue slot
+function SlotWanted(): boolean;
+begin
+  return IssueQueue(true) != IssueQueue(false);
 end;
 
 -- guards of the cycle inputs
@@ -205,8 +356,7 @@ begin
     | (exists w: way_t do ram[w].valid & ram[w].line = line end)
     | CopyHolds(cmp, line) | CopyHolds(chk, line) | CopyHolds(wr, line)
     | (exists i: entry_t do
-         (entries[i].slot = INSERTING | entries[i].slot = LIVE)
-         & entries[i].line = line
+         entries[i].slot = LIVE & entries[i].line = line
        end);
 end;
 
@@ -216,7 +366,7 @@ begin
     | (exists w: way_t do ram[w].valid & ram[w].sharers[cluster] end)
     | CopyLists(cmp, cluster) | CopyLists(chk, cluster) | CopyLists(wr, cluster)
     | (exists i: entry_t do
-         (entries[i].slot = INSERTING | entries[i].slot = LIVE)
+         entries[i].slot = LIVE
          & ((entries[i].kind = READ & entries[i].requester = cluster)
             | (!isundefined(entries[i].state[cluster]) & entries[i].state[cluster]))
        end);
@@ -244,29 +394,28 @@ begin
   return false;
 end;
 
-function ReadChoice(l: line_t; c: cluster_t): boolean;
+function ArrivalChoice(k: arrive_kind_t; l: line_t; c: cluster_t): boolean;
 begin
-  return ArrivalAllowed()
-    & (LineUsed(l) | FirstUnusedLine(l))
-    & (ClusterUsed(c) | FirstUnusedCluster(c));
-end;
-
-function InvalidateChoice(l: line_t): boolean;
-begin
-  return ArrivalAllowed() & (LineUsed(l) | FirstUnusedLine(l));
-end;
-
-function GrantAllowed(e: entry_t): boolean;
-begin
-  -- the one-port RAM cannot read in the cycle a write takes it
-  if chk.valid & Writes(chk) then
-    return false;
+  switch k
+  case ARRIVE_NONE:
+    return FirstLine(l) & FirstCluster(c);
+  case ARRIVE_READ:
+    return ArrivalAllowed()
+      & (LineUsed(l) | FirstUnusedLine(l))
+      & (ClusterUsed(c) | FirstUnusedCluster(c));
+  else
+    return ArrivalAllowed() & FirstCluster(c)
+      & (LineUsed(l) | FirstUnusedLine(l));
   end;
-  return entries[e].slot = LIVE
-    & entries[e].kind != BACK_INVALIDATE
-    & (entries[e].filter = LOOKUP_QUEUED
-       | entries[e].filter = ALLOC_QUEUED
-       | entries[e].filter = UPDATE_QUEUED);
+end;
+
+-- a port grants whenever an entry waits for it and its queue has room
+function GrantChoice(p: port_t; use: boolean; g: entry_t): boolean;
+begin
+  if use then
+    return PortReady(p) & PortPending(g, p);
+  end;
+  return !PortWants(p) & FirstEntry(g);
 end;
 
 function RespondAllowed(e: entry_t): boolean;
@@ -274,10 +423,23 @@ begin
   return entries[e].slot = LIVE & entries[e].flow = FLOW_RUN;
 end;
 
+function ResponseChoice(use: boolean; f: entry_t): boolean;
+begin
+  if use then
+    return RespondAllowed(f);
+  end;
+  return FirstEntry(f);
+end;
+
+function SlotChoice(won: boolean): boolean;
+begin
+  return won | SlotWanted();
+end;
+
 procedure Cycle();
 var
   old: array[entry_t] of entry_rec_t;
-  old_insertion: insertion_t;
+  old_queues: array[port_t] of queue_t;
   old_cmp: op_t;
   old_chk: op_t;
   old_wr: op_t;
@@ -295,6 +457,7 @@ var
   candidate: way_t;
   busy: boolean;
   short: boolean;
+  source: -1..1;
   e: entry_t;
   p: entry_t;
   n: entry_t;
@@ -302,25 +465,28 @@ var
   x: line_t;
 begin
   old := entries;
-  old_insertion := insertion;
+  old_queues := queues;
   old_cmp := cmp;
   old_chk := chk;
   old_wr := wr;
   old_ram := ram;
   old_pointer := pointer;
   old_reserve := reserve;
+  source := IssueQueue(slot);
 
   -- retirement
   for i: entry_t do
     retiring[i] := old[i].slot = LIVE & Finished(old[i]);
   end;
 
-  -- write stage
+  -- write stage, where a replay decided by the check stage is reported
   written := false;
   claiming := false;
   undefine current;
   current.valid := false;
-  if old_wr.valid then
+  if old_wr.valid & old_wr.replay then
+    entries[old_wr.entry].filter := ALLOC_PENDING;
+  elsif old_wr.valid then
     e := old_wr.entry;
     w := old_wr.way;
     assert old_wr.data = old_ram "set write lost by the bypass";
@@ -343,7 +509,6 @@ begin
       if old_wr.victim then
         n := FirstFree();
         undefine entries[n];
-        entries[n].slot := INSERTING;
         entries[n].kind := BACK_INVALIDATE;
         entries[n].line := old_wr.victim_line;
         entries[n].state := data[w].sharers;
@@ -374,7 +539,6 @@ begin
     assert !current.valid "ingress inserts in a victim cycle";
     n := FirstFree();
     undefine entries[n];
-    entries[n].slot := INSERTING;
     entries[n].kind := arrive_kind;
     entries[n].line := arrive_line;
     if arrive_kind = READ then
@@ -387,51 +551,33 @@ begin
     current.entry := n;
   end;
 
-  -- hazard compare of this cycle's insertion
+  -- hazard compare and row write of this cycle's insertion
   if current.valid then
-    if old_insertion.valid & old_insertion.line = current.line then
-      current.link := LINK_PREVIOUS;
-      current.pred := old_insertion.entry;
-    else
-      found := false;
-      for i: entry_t do
-        if old[i].slot = LIVE & old[i].tail & old[i].line = current.line then
-          assert !found "two tails on one line";
-          found := true;
-          current.link := LINK_TAIL;
-          current.pred := i;
-        end;
-      end;
-      if !found then
-        current.link := LINK_NONE;
-      end;
-    end;
-  end;
-
-  -- hazard write of the previous cycle's insertion
-  if old_insertion.valid then
-    e := old_insertion.entry;
+    e := current.entry;
     entries[e].slot := LIVE;
     entries[e].tail := true;
-    if old_insertion.link = LINK_NONE then
+    found := false;
+    for i: entry_t do
+      if old[i].slot = LIVE & old[i].tail & old[i].line = current.line then
+        assert !found "two tails on one line";
+        found := true;
+        p := i;
+      end;
+    end;
+    if !found then
       StartHead(entries[e]);
     else
-      p := old_insertion.pred;
-      assert old[p].slot = LIVE | old[p].slot = COOLING
-        "insertion links behind a reused entry";
-      if old[p].slot = LIVE then
-        entries[p].tail := false;
-      end;
-      if old[p].slot = LIVE & !retiring[p] then
+      entries[p].tail := false;
+      if retiring[p] then
+        cover "matched tail retired in the compare cycle" true;
+        assert old[p].head "a retiring entry is not head";
+        StartHead(entries[e]);
+      else
         entries[e].head := false;
         entries[e].pred := p;
-      else
-        cover "matched tail retired in the compare cycle" old[p].slot = COOLING;
-        StartHead(entries[e]);
       end;
     end;
   end;
-  insertion := current;
 
   -- successors of retiring heads
   for i: entry_t do
@@ -456,7 +602,7 @@ begin
     end;
   end;
 
-  -- check stage
+  -- check stage, whose probe sees the rows and the insertion of this cycle
   wr := old_chk;
   if old_chk.valid & old_chk.kind = OP_LOOKUP & old_chk.allocate then
     e := old_chk.entry;
@@ -473,24 +619,19 @@ begin
     if wr.victim then
       x := wr.victim_line;
       busy := (exists i: entry_t do old[i].slot = LIVE & old[i].line = x end)
-        | (old_insertion.valid & old_insertion.line = x)
         | (CHECK_CURRENT_INSERTION & current.valid & current.line = x);
     end;
     if RECHECK_CANDIDATE then
       -- a write to the candidate way in this cycle is not in the stage's copy yet
-      if old_wr.valid & (old_wr.kind = OP_UPDATE | old_wr.allocate) & old_wr.way = w then
+      if Writes(old_wr) & old_wr.way = w then
         busy := true;
       end;
     end;
     short := wr.victim & old_reserve < 1 + (claiming ? 1 : 0);
     cover "replay on a live candidate" busy;
     cover "replay on an empty victim reserve" short & !busy;
-    if busy | short then
-      entries[e].filter := ALLOC_QUEUED;
-      pointer := w;
-      undefine wr;
-      wr.valid := false;
-    elsif wr.victim then
+    wr.replay := busy | short;
+    if busy | short | wr.victim then
       pointer := w;
     end;
   end;
@@ -556,11 +697,11 @@ begin
       if chk.victim then
         chk.victim_line := old_cmp.data[candidate].line;
       end;
+      chk.replay := false;
     end;
   end;
 
-  -- read stage
-  assert !(rd.valid & written) "read and write meet on the one-port RAM";
+  -- read stage, which sees the writes of every earlier cycle
   cmp := rd;
   if rd.valid then
     cmp.data := old_ram;
@@ -569,6 +710,7 @@ begin
   -- bypass of this cycle's write into younger operations
   if written then
     if cmp.valid then
+      cover "write bypassed into the read stage" true;
       cmp.data := ram;
     end;
     if chk.valid then
@@ -581,13 +723,16 @@ begin
     end;
   end;
 
-  -- arbitration
+  -- bank arbitration
   undefine rd;
   rd.valid := false;
-  if grant then
-    e := grant_entry;
+  if source >= 0 then
+    assert !written "read and write meet on the one-port RAM";
+    e := old_queues[source].slots[0];
+    Pop(queues[source]);
     rd.valid := true;
     rd.entry := e;
+    rd.replay := false;
     if old[e].filter = UPDATE_QUEUED then
       rd.kind := OP_UPDATE;
       rd.allocate := false;
@@ -597,8 +742,34 @@ begin
       rd.kind := OP_LOOKUP;
       entries[e].filter := LOOKUP;
     else
+      assert old[e].filter = ALLOC_QUEUED "bank takes an entry that is not queued";
       rd.kind := OP_LOOKUP;
       entries[e].filter := REISSUE;
+    end;
+    if REQUEST_PORTS = 2 then
+      last_update := source = 1;
+    end;
+  end;
+  cover "issue in the cycle before a set write" rd.valid & Writes(wr);
+
+  -- with one port these two are hit at once
+  cover "lookup taken with both queues ready"
+    REQUEST_PORTS = 1 | (source = 0 & old_queues[1].count > 0);
+  cover "both ports push in one cycle" REQUEST_PORTS = 1 | (grant[0] & grant[1]);
+
+  -- request ports into the bank queues
+  for q: port_t do
+    if grant[q] then
+      e := grant_entry[q];
+      Push(queues[q], e);
+      switch old[e].filter
+      case LOOKUP_PENDING:
+        entries[e].filter := LOOKUP_QUEUED;
+      case ALLOC_PENDING:
+        entries[e].filter := ALLOC_QUEUED;
+      else
+        entries[e].filter := UPDATE_QUEUED;
+      end;
     end;
   end;
 
@@ -608,8 +779,8 @@ begin
     x := old[e].line;
     if old[e].kind = READ then
       cover "data sent before the allocation is done"
-        entries[e].filter = ALLOCATING | entries[e].filter = ALLOC_QUEUED
-        | entries[e].filter = REISSUE;
+        entries[e].filter = ALLOCATING | entries[e].filter = ALLOC_PENDING
+        | entries[e].filter = ALLOC_QUEUED | entries[e].filter = REISSUE;
       holders[x][old[e].requester] := true;
     else
       for c: cluster_t do
@@ -625,7 +796,7 @@ begin
   for i: entry_t do
     if entries[i].slot = LIVE & entries[i].kind != BACK_INVALIDATE then
       if entries[i].filter = READY & entries[i].flow = FLOW_DONE then
-        entries[i].filter := UPDATE_QUEUED;
+        entries[i].filter := UPDATE_PENDING;
       end;
     end;
   end;
@@ -633,13 +804,14 @@ begin
   cover "allocation waits on an empty victim reserve"
     reserve = 0 & exists i: entry_t do
       entries[i].slot = LIVE & entries[i].kind != BACK_INVALIDATE
-      & entries[i].filter = ALLOC_QUEUED
+      & (entries[i].filter = ALLOC_PENDING | entries[i].filter = ALLOC_QUEUED)
     end;
   cover "request queued behind a back-invalidation"
     exists i: entry_t do
       entries[i].slot = LIVE & !entries[i].head & entries[i].kind != BACK_INVALIDATE
       & entries[entries[i].pred].kind = BACK_INVALIDATE
     end;
+  cover "bank queue full" exists q: port_t do queues[q].count = QUEUE_DEPTH end;
 
   undefine arrive;
   undefine arrive_kind;
@@ -647,206 +819,80 @@ begin
   undefine arrive_requester;
   undefine grant;
   undefine grant_entry;
+  undefine slot;
   undefine respond;
   undefine respond_entry;
 end;
 
--- one rule per combination of the cycle's inputs
-procedure NoArrival();
+procedure SetGrant(q: port_t; use: boolean; g: entry_t);
 begin
-  arrive := false;
+  grant[q] := use;
+  if use then
+    grant_entry[q] := g;
+  end;
 end;
 
-procedure ReadArrival(l: line_t; c: cluster_t);
+procedure SetInputs(k: arrive_kind_t; l: line_t; c: cluster_t;
+                    won: boolean; use_response: boolean; f: entry_t);
 begin
-  arrive := true;
-  arrive_kind := READ;
-  arrive_line := l;
-  arrive_requester := c;
-end;
-
-procedure InvalidateArrival(l: line_t);
-begin
-  arrive := true;
-  arrive_kind := INVALIDATE;
-  arrive_line := l;
-end;
-
-procedure NoGrant();
-begin
-  grant := false;
-end;
-
-procedure Grant(g: entry_t);
-begin
-  grant := true;
-  grant_entry := g;
-end;
-
-procedure NoResponse();
-begin
-  respond := false;
-end;
-
-procedure Response(f: entry_t);
-begin
-  respond := true;
-  respond_entry := f;
-end;
-
-rule "idle"
-  true
-==>
-begin
-  NoArrival();
-  NoGrant();
-  NoResponse();
-  Cycle();
-end;
-
-ruleset f: entry_t do
-  rule "response"
-    RespondAllowed(f)
-  ==>
-  begin
-    NoArrival();
-    NoGrant();
-    Response(f);
-    Cycle();
+  arrive := k != ARRIVE_NONE;
+  if k = ARRIVE_READ then
+    arrive_kind := READ;
+    arrive_line := l;
+    arrive_requester := c;
+  elsif k = ARRIVE_INVALIDATE then
+    arrive_kind := INVALIDATE;
+    arrive_line := l;
+  end;
+  slot := won;
+  respond := use_response;
+  if use_response then
+    respond_entry := f;
   end;
 end;
 
-ruleset g: entry_t do
-  rule "grant"
-    GrantAllowed(g)
+-- first the port grants of the cycle, then its other inputs and the cycle
+ruleset use_lookup: boolean; g_lookup: entry_t; use_update: boolean; g_update: entry_t do
+  rule "ports"
+    !granted
+    & GrantChoice(0, use_lookup, g_lookup)
+    & GrantChoice(1, use_update, g_update)
   ==>
   begin
-    NoArrival();
-    Grant(g);
-    NoResponse();
-    Cycle();
+    SetGrant(0, use_lookup, g_lookup);
+    SetGrant(1, use_update, g_update);
+    granted := true;
   end;
 end;
 
-ruleset g: entry_t; f: entry_t do
-  rule "grant, response"
-    GrantAllowed(g) & RespondAllowed(f)
+ruleset use_response: boolean; f: entry_t; won: boolean;
+        k: arrive_kind_t; l: line_t; c: cluster_t do
+  rule "cycle"
+    granted
+    & ResponseChoice(use_response, f)
+    & SlotChoice(won)
+    & ArrivalChoice(k, l, c)
   ==>
   begin
-    NoArrival();
-    Grant(g);
-    Response(f);
+    SetInputs(k, l, c, won, use_response, f);
     Cycle();
-  end;
-end;
-
-ruleset l: line_t; c: cluster_t do
-  rule "read"
-    ReadChoice(l, c)
-  ==>
-  begin
-    ReadArrival(l, c);
-    NoGrant();
-    NoResponse();
-    Cycle();
-  end;
-end;
-
-ruleset l: line_t; c: cluster_t; f: entry_t do
-  rule "read, response"
-    RespondAllowed(f) & ReadChoice(l, c)
-  ==>
-  begin
-    ReadArrival(l, c);
-    NoGrant();
-    Response(f);
-    Cycle();
-  end;
-end;
-
-ruleset l: line_t; c: cluster_t; g: entry_t do
-  rule "read, grant"
-    GrantAllowed(g) & ReadChoice(l, c)
-  ==>
-  begin
-    ReadArrival(l, c);
-    Grant(g);
-    NoResponse();
-    Cycle();
-  end;
-end;
-
-ruleset l: line_t; c: cluster_t; g: entry_t; f: entry_t do
-  rule "read, grant, response"
-    GrantAllowed(g) & RespondAllowed(f) & ReadChoice(l, c)
-  ==>
-  begin
-    ReadArrival(l, c);
-    Grant(g);
-    Response(f);
-    Cycle();
-  end;
-end;
-
-ruleset l: line_t do
-  rule "invalidate"
-    InvalidateChoice(l)
-  ==>
-  begin
-    InvalidateArrival(l);
-    NoGrant();
-    NoResponse();
-    Cycle();
-  end;
-end;
-
-ruleset l: line_t; f: entry_t do
-  rule "invalidate, response"
-    RespondAllowed(f) & InvalidateChoice(l)
-  ==>
-  begin
-    InvalidateArrival(l);
-    NoGrant();
-    Response(f);
-    Cycle();
-  end;
-end;
-
-ruleset l: line_t; g: entry_t do
-  rule "invalidate, grant"
-    GrantAllowed(g) & InvalidateChoice(l)
-  ==>
-  begin
-    InvalidateArrival(l);
-    Grant(g);
-    NoResponse();
-    Cycle();
-  end;
-end;
-
-ruleset l: line_t; g: entry_t; f: entry_t do
-  rule "invalidate, grant, response"
-    GrantAllowed(g) & RespondAllowed(f) & InvalidateChoice(l)
-  ==>
-  begin
-    InvalidateArrival(l);
-    Grant(g);
-    Response(f);
-    Cycle();
+    granted := false;
   end;
 end;
 
 -- from every state, the slice drains once requests stop: every response
--- comes at the first chance and the bank takes the first queued operation
+-- comes at the first chance, every port grants the first waiting entry and
+-- every lookup wins the issue slot
 rule "drain"
-  true
+  !granted
 ==>
 var
   saved_ram: set_t;
   saved_pointer: way_t;
   saved_reserve: reserve_t;
   saved_entries: array[entry_t] of entry_rec_t;
-  saved_insertion: insertion_t;
+  saved_queues: array[port_t] of queue_t;
+  saved_last_update: boolean;
   saved_rd: op_t;
   saved_cmp: op_t;
   saved_chk: op_t;
@@ -858,7 +904,8 @@ begin
   saved_pointer := pointer;
   saved_reserve := reserve;
   saved_entries := entries;
-  saved_insertion := insertion;
+  saved_queues := queues;
+  saved_last_update := last_update;
   saved_rd := rd;
   saved_cmp := cmp;
   saved_chk := chk;
@@ -868,15 +915,21 @@ begin
   cycles := 0;
   while FreeCount() < ENTRY_COUNT do
     assert cycles < DRAIN_LIMIT "entries still live after the drain limit";
-    NoArrival();
-    NoGrant();
-    NoResponse();
+    arrive := false;
+    grant[0] := false;
+    grant[1] := false;
+    slot := true;
+    respond := false;
     for i: entry_t do
-      if !grant & GrantAllowed(i) then
-        Grant(i);
+      for q: port_t do
+        if !grant[q] & PortReady(q) & PortPending(i, q) then
+          grant[q] := true;
+          grant_entry[q] := i;
+        end;
       end;
       if !respond & RespondAllowed(i) then
-        Response(i);
+        respond := true;
+        respond_entry := i;
       end;
     end;
     Cycle();
@@ -887,7 +940,8 @@ begin
   pointer := saved_pointer;
   reserve := saved_reserve;
   entries := saved_entries;
-  insertion := saved_insertion;
+  queues := saved_queues;
+  last_update := saved_last_update;
   rd := saved_rd;
   cmp := saved_cmp;
   chk := saved_chk;
@@ -907,8 +961,12 @@ begin
     undefine entries[i];
     entries[i].slot := FREE;
   end;
-  undefine insertion;
-  insertion.valid := false;
+  for q: port_t do
+    undefine queues[q];
+    queues[q].count := 0;
+  end;
+  last_update := false;
+  granted := false;
   undefine rd;
   rd.valid := false;
   undefine cmp;
@@ -928,6 +986,7 @@ begin
   undefine arrive_requester;
   undefine grant;
   undefine grant_entry;
+  undefine slot;
   undefine respond;
   undefine respond_entry;
 end;
@@ -938,6 +997,15 @@ invariant "one head per line"
       i = j
       | !(entries[i].slot = LIVE & entries[i].head
           & entries[j].slot = LIVE & entries[j].head
+          & entries[i].line = entries[j].line)
+    end
+  end;
+
+invariant "one filter operation per line in flight"
+  forall i: entry_t do
+    forall j: entry_t do
+      i = j
+      | !(InFlight(entries[i]) & InFlight(entries[j])
           & entries[i].line = entries[j].line)
     end
   end;
