@@ -91,9 +91,12 @@ module rhn_core
 
   // filter
   logic                                     sf_ready;
-  logic                                     sf_req_valid;
-  sf_req_t                                  sf_req;
-  logic                                     sf_req_ready;
+  logic                                     sf_lookup_valid;
+  sf_req_t                                  sf_lookup;
+  logic                                     sf_lookup_ready;
+  logic                                     sf_update_valid;
+  sf_req_t                                  sf_update;
+  logic                                     sf_update_ready;
   logic                                     sf_res_valid;
   sf_result_t                               sf_res;
   logic            [           SfBanks-1:0] sf_done_valid;
@@ -259,9 +262,12 @@ module rhn_core
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ready_o        (sf_ready),
-      .req_valid_i    (sf_req_valid),
-      .req_i          (sf_req),
-      .req_ready_o    (sf_req_ready),
+      .lookup_valid_i (sf_lookup_valid),
+      .lookup_i       (sf_lookup),
+      .lookup_ready_o (sf_lookup_ready),
+      .update_valid_i (sf_update_valid),
+      .update_i       (sf_update),
+      .update_ready_o (sf_update_ready),
       .res_valid_o    (sf_res_valid),
       .res_o          (sf_res),
       .done_valid_o   (sf_done_valid),
@@ -292,9 +298,12 @@ module rhn_core
       .alloc_valid_i         (alloc_valid),
       .alloc_i               (alloc),
       .head_i                (head),
-      .sf_req_valid_o        (sf_req_valid),
-      .sf_req_o              (sf_req),
-      .sf_req_ready_i        (sf_req_ready),
+      .sf_lookup_valid_o     (sf_lookup_valid),
+      .sf_lookup_o           (sf_lookup),
+      .sf_lookup_ready_i     (sf_lookup_ready),
+      .sf_update_valid_o     (sf_update_valid),
+      .sf_update_o           (sf_update),
+      .sf_update_ready_i     (sf_update_ready),
       .sf_res_valid_i        (sf_res_valid),
       .sf_res_i              (sf_res),
       .sf_done_valid_i       (sf_done_valid),

@@ -18,9 +18,12 @@ module rhn_flow
     input entry_mask_t head_i,
 
     // snoop filter
-    output logic                     sf_req_valid_o,
-    output sf_req_t                  sf_req_o,
-    input  logic                     sf_req_ready_i,
+    output logic                     sf_lookup_valid_o,
+    output sf_req_t                  sf_lookup_o,
+    input  logic                     sf_lookup_ready_i,
+    output logic                     sf_update_valid_o,
+    output sf_req_t                  sf_update_o,
+    input  logic                     sf_update_ready_i,
     input  logic                     sf_res_valid_i,
     input  sf_result_t               sf_res_i,
     input  logic       [SfBanks-1:0] sf_done_valid_i,
@@ -621,9 +624,12 @@ module rhn_flow
       .txd_sent_hot_o     (txd_sent_hot),
       .busy_o             (jobs_busy),
       .snp_accept_hot_o   (snp_accept_hot),
-      .sf_req_valid_o     (sf_req_valid_o),
-      .sf_req_o           (sf_req_o),
-      .sf_req_ready_i     (sf_req_ready_i),
+      .sf_lookup_valid_o  (sf_lookup_valid_o),
+      .sf_lookup_o        (sf_lookup_o),
+      .sf_lookup_ready_i  (sf_lookup_ready_i),
+      .sf_update_valid_o  (sf_update_valid_o),
+      .sf_update_o        (sf_update_o),
+      .sf_update_ready_i  (sf_update_ready_i),
       .snp_job_valid_o    (snp_job_valid_o),
       .snp_job_o          (snp_job_o),
       .snp_job_ready_i    (snp_job_ready_i),
@@ -799,14 +805,18 @@ module rhn_flow
 
   // checks
   `RHN_ASSERT_INIT(EntriesValid, NumEntries >= 1 && NumEntries <= MaxEntries)
-  `RHN_ASSERT_STABLE_HANDSHAKE(SfReq, sf_req_valid_o, sf_req_ready_i, sf_req_o)
+  `RHN_ASSERT_STABLE_HANDSHAKE(SfLookup, sf_lookup_valid_o, sf_lookup_ready_i, sf_lookup_o)
+  `RHN_ASSERT_STABLE_HANDSHAKE(SfUpdate, sf_update_valid_o, sf_update_ready_i, sf_update_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(SnpJob, snp_job_valid_o, snp_job_ready_i, snp_job_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(MemRead, mem_read_valid_o, mem_read_ready_i, mem_read_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(MemWrite, mem_write_valid_o, mem_write_ready_i, mem_write_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(Rsp, rsp_valid_o, rsp_ready_i, rsp_flit_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(TxJob, tx_job_valid_o, tx_job_ready_i, tx_job_o)
   `RHN_ASSERT(OneRetire, retire_valid_o |-> !live[retire_o])
-  `RHN_ASSERT(SfReqLive, sf_req_valid_o |-> live[sf_req_o.entry] && head_i[sf_req_o.entry])
+  `RHN_ASSERT(SfLookupLive,
+              sf_lookup_valid_o |-> live[sf_lookup_o.entry] && head_i[sf_lookup_o.entry])
+  `RHN_ASSERT(SfUpdateLive,
+              sf_update_valid_o |-> live[sf_update_o.entry] && head_i[sf_update_o.entry])
   `RHN_ASSERT(SnpJobLive, snp_job_valid_o |-> live[snp_job_o.entry] && head_i[snp_job_o.entry])
   `RHN_ASSERT(MemReadLive, mem_read_valid_o |-> live[mem_read_o.entry] && head_i[mem_read_o.entry])
   `RHN_ASSERT(MemWriteLive,

@@ -78,9 +78,12 @@ module rhn_flow_jobs
     output entry_mask_t snp_accept_hot_o,
 
     // ports
-    output logic           sf_req_valid_o,
-    output sf_req_t        sf_req_o,
-    input  logic           sf_req_ready_i,
+    output logic           sf_lookup_valid_o,
+    output sf_req_t        sf_lookup_o,
+    input  logic           sf_lookup_ready_i,
+    output logic           sf_update_valid_o,
+    output sf_req_t        sf_update_o,
+    input  logic           sf_update_ready_i,
     output logic           snp_job_valid_o,
     output snp_job_t       snp_job_o,
     input  logic           snp_job_ready_i,
@@ -105,12 +108,6 @@ module rhn_flow_jobs
     logic          mrd_valid;
     mem_read_job_t mrd;
   } issue_t;
-
-  typedef struct packed {
-    logic lookup;
-    logic allocate;
-    logic update;
-  } sf_kind_t;
 
   function automatic entry_mask_t hot(logic valid, entry_id_t entry);
     entry_mask_t mask = '0;
@@ -167,11 +164,20 @@ module rhn_flow_jobs
   entry_id_t      issue_entry_q;
   logic           sf_direct_blocked;
   sf_req_t        sf_direct_req;
-  entry_id_t      sf_pick_entry;
-  sf_req_t        sf_pick_req;
-  sf_kind_t       sf_pick_kind;
-  logic           sf_pick_sent;
-  entry_mask_t    sf_busy;
+  entry_id_t      lookup_pick_entry;
+  sf_req_t        lookup_pick_req;
+  logic           lookup_pick_allocate;
+  // only the kind and opcode decide an allocating lookup
+  // verilator lint_off UNUSEDSIGNAL
+  alloc_t         lookup_pick;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           lookup_pick_sent;
+  entry_mask_t    lookup_busy;
+  entry_id_t      update_pick_entry;
+  sf_req_t        update_pick_req;
+  logic           update_pick_allocate;
+  logic           update_pick_sent;
+  entry_mask_t    update_busy;
   entry_id_t      snp_pick_entry;
   snp_job_t       snp_pick_job;
   logic           snp_pick_sent;
@@ -255,59 +261,90 @@ module rhn_flow_jobs
       };
 
   always_comb begin
-    sf_pick_kind = '0;
-    sf_pick_kind.lookup = lookup_pend_i[sf_pick_entry];
-    sf_pick_kind.allocate = !sf_pick_kind.lookup && realloc_pend_i[sf_pick_entry];
-    sf_pick_kind.update = !sf_pick_kind.lookup && !sf_pick_kind.allocate;
-    sf_pick_req = '{
+    lookup_pick = table_i[lookup_pick_entry];
+    lookup_pick_allocate = lookup_pick.kind == AllocRequest &&
+        is_allocating_read(lookup_pick.opcode);
+  end
+
+  assign lookup_pick_req = '{
+          op: SfLookup,
+          entry: lookup_pick_entry,
+          line: table_i[lookup_pick_entry].line,
+          allocate: lookup_pick_allocate,
+          requester: table_i[lookup_pick_entry].src_id[ClusterIdWidth-1:0],
+          way_enable: table_i[lookup_pick_entry].snap.way_enable,
+          way: '0,
+          invalidate: 1'b0,
+          state: '0
+      };
+
+  rhn_flow_queue #(
+      .T(sf_req_t)
+  ) u_lookup_queue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (sf_pend_i & lookup_pend_i & head_i & live_i),
+      .pick_entry_o    (lookup_pick_entry),
+      .pick_job_i      (lookup_pick_req),
+      .pick_sent_o     (lookup_pick_sent),
+      .direct_valid_i  (fresh_valid_i),
+      .direct_entry_i  (fresh_i.entry),
+      .direct_job_i    (sf_direct_req),
+      .direct_blocked_o(sf_direct_blocked),
+      .busy_o          (lookup_busy),
+      .valid_o         (sf_lookup_valid_o),
+      .job_o           (sf_lookup_o),
+      .ready_i         (sf_lookup_ready_i)
+  );
+
+  // updates and reissued allocations
+  always_comb begin
+    update_pick_allocate = realloc_pend_i[update_pick_entry];
+    update_pick_req = '{
         op: SfUpdate,
-        entry: sf_pick_entry,
-        line: table_i[sf_pick_entry].line,
+        entry: update_pick_entry,
+        line: table_i[update_pick_entry].line,
         allocate: 1'b0,
-        requester: table_i[sf_pick_entry].src_id[ClusterIdWidth-1:0],
-        way_enable: table_i[sf_pick_entry].snap.way_enable,
-        way: way_i[sf_pick_entry],
-        invalidate: update_invalidate_i[sf_pick_entry],
-        state: update_state_i[sf_pick_entry]
+        requester: table_i[update_pick_entry].src_id[ClusterIdWidth-1:0],
+        way_enable: table_i[update_pick_entry].snap.way_enable,
+        way: way_i[update_pick_entry],
+        invalidate: update_invalidate_i[update_pick_entry],
+        state: update_state_i[update_pick_entry]
     };
-    if (sf_pick_kind.lookup) begin
-      sf_pick_req.op = SfLookup;
-      sf_pick_req.allocate = table_i[sf_pick_entry].kind == AllocRequest &&
-          is_allocating_read(table_i[sf_pick_entry].opcode);
-      sf_pick_req.way = '0;
-      sf_pick_req.invalidate = 1'b0;
-      sf_pick_req.state = '0;
-    end else if (sf_pick_kind.allocate) begin
-      sf_pick_req.op         = SfAllocate;
-      sf_pick_req.allocate   = 1'b1;
-      sf_pick_req.way        = '0;
-      sf_pick_req.invalidate = 1'b0;
-      sf_pick_req.state      = '0;
+    if (update_pick_allocate) begin
+      update_pick_req.op         = SfAllocate;
+      update_pick_req.allocate   = 1'b1;
+      update_pick_req.way        = '0;
+      update_pick_req.invalidate = 1'b0;
+      update_pick_req.state      = '0;
     end
   end
 
   rhn_flow_queue #(
       .T(sf_req_t)
-  ) u_sf_queue (
+  ) u_update_queue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .req_i           (sf_pend_i & head_i & live_i),
-      .pick_entry_o    (sf_pick_entry),
-      .pick_job_i      (sf_pick_req),
-      .pick_sent_o     (sf_pick_sent),
-      .direct_valid_i  (fresh_valid_i),
-      .direct_entry_i  (fresh_i.entry),
-      .direct_job_i    (sf_direct_req),
-      .direct_blocked_o(sf_direct_blocked),
-      .busy_o          (sf_busy),
-      .valid_o         (sf_req_valid_o),
-      .job_o           (sf_req_o),
-      .ready_i         (sf_req_ready_i)
+      .req_i           (sf_pend_i & ~lookup_pend_i & head_i & live_i),
+      .pick_entry_o    (update_pick_entry),
+      .pick_job_i      (update_pick_req),
+      .pick_sent_o     (update_pick_sent),
+      .direct_valid_i  (1'b0),
+      .direct_entry_i  ('0),
+      .direct_job_i    ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      // nothing bypasses the update pick
+      .direct_blocked_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .busy_o          (update_busy),
+      .valid_o         (sf_update_valid_o),
+      .job_o           (sf_update_o),
+      .ready_i         (sf_update_ready_i)
   );
 
-  assign lookup_sent_hot_o = hot(sf_pick_sent && sf_pick_kind.lookup, sf_pick_entry);
-  assign realloc_sent_hot_o = hot(sf_pick_sent && sf_pick_kind.allocate, sf_pick_entry);
-  assign update_sent_hot_o = hot(sf_pick_sent && sf_pick_kind.update, sf_pick_entry);
+  assign lookup_sent_hot_o = hot(lookup_pick_sent, lookup_pick_entry);
+  assign realloc_sent_hot_o = hot(update_pick_sent && update_pick_allocate, update_pick_entry);
+  assign update_sent_hot_o = hot(update_pick_sent && !update_pick_allocate, update_pick_entry);
 
   // snoop jobs
   assign snp_pick_job = snoop_job(
@@ -495,11 +532,17 @@ module rhn_flow_jobs
 
 
   assign fresh_sent_o = fresh_valid_i && !sf_direct_blocked;
-  assign busy_o = sf_busy | snp_busy | mrd_busy | mwr_busy | rsp_busy | txd_busy;
+  assign busy_o = lookup_busy | update_busy | snp_busy | mrd_busy | mwr_busy | rsp_busy | txd_busy;
   assign snp_accept_hot_o = hot(snp_job_valid_o && snp_job_ready_i, snp_job_o.entry);
 
   // checks
-  `RHN_ASSERT(SfReqLive, sf_req_valid_o |-> live_i[sf_req_o.entry] && head_i[sf_req_o.entry])
+  `RHN_ASSERT(SfLookupLive,
+              sf_lookup_valid_o |-> live_i[sf_lookup_o.entry] && head_i[sf_lookup_o.entry])
+  `RHN_ASSERT(SfUpdateLive,
+              sf_update_valid_o |-> live_i[sf_update_o.entry] && head_i[sf_update_o.entry])
+  `RHN_ASSERT(SfLookupOp, sf_lookup_valid_o |-> sf_lookup_o.op == SfLookup)
+  `RHN_ASSERT(SfUpdateOp, sf_update_valid_o |-> sf_update_o.op != SfLookup)
+  `RHN_ASSERT(OneFilterRequest, (lookup_busy & update_busy) == '0)
   `RHN_ASSERT(SnpJobLive, snp_job_valid_o |-> live_i[snp_job_o.entry] && head_i[snp_job_o.entry])
   `RHN_ASSERT(MemReadLive,
               mem_read_valid_o |-> live_i[mem_read_o.entry] && head_i[mem_read_o.entry])

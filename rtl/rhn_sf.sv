@@ -12,9 +12,12 @@ module rhn_sf
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     output logic ready_o,
-    input logic req_valid_i,
-    input sf_req_t req_i,
-    output logic req_ready_o,
+    input logic lookup_valid_i,
+    input sf_req_t lookup_i,
+    output logic lookup_ready_o,
+    input logic update_valid_i,
+    input sf_req_t update_i,
+    output logic update_ready_o,
     output logic res_valid_o,
     output sf_result_t res_o,
     output logic [SfBanks-1:0] done_valid_o,
@@ -65,27 +68,33 @@ module rhn_sf
   assign ready_o = ready;
 
   // request and walk routing by set[1:0]
-  bank_id_t   req_bank;
+  bank_id_t   lookup_bank;
+  bank_id_t   update_bank;
   bank_id_t   walk_bank;
   index_t     walk_index;
-  bank_mask_t bank_req_valid;
-  bank_mask_t bank_req_ready;
+  bank_mask_t bank_lookup_valid;
+  bank_mask_t bank_lookup_ready;
+  bank_mask_t bank_update_valid;
+  bank_mask_t bank_update_ready;
   bank_mask_t bank_walk_valid;
   bank_mask_t bank_walk_ready;
 
-  assign req_bank   = req_i.line[SfBankIdWidth-1:0];
-  assign walk_bank  = walk_set_i[SfBankIdWidth-1:0];
-  assign walk_index = walk_set_i[SetWidth-1:SfBankIdWidth];
+  assign lookup_bank = lookup_i.line[SfBankIdWidth-1:0];
+  assign update_bank = update_i.line[SfBankIdWidth-1:0];
+  assign walk_bank   = walk_set_i[SfBankIdWidth-1:0];
+  assign walk_index  = walk_set_i[SetWidth-1:SfBankIdWidth];
 
   always_comb begin
     for (int unsigned bank = 0; bank < SfBanks; bank++) begin
-      bank_req_valid[bank]  = ready && req_valid_i && req_bank == bank_id_t'(bank);
-      bank_walk_valid[bank] = ready && walk_valid_i && walk_bank == bank_id_t'(bank);
+      bank_lookup_valid[bank] = ready && lookup_valid_i && lookup_bank == bank_id_t'(bank);
+      bank_update_valid[bank] = ready && update_valid_i && update_bank == bank_id_t'(bank);
+      bank_walk_valid[bank]   = ready && walk_valid_i && walk_bank == bank_id_t'(bank);
     end
   end
 
-  assign req_ready_o  = ready && bank_req_ready[req_bank];
-  assign walk_ready_o = ready && bank_walk_ready[walk_bank];
+  assign lookup_ready_o = ready && bank_lookup_ready[lookup_bank];
+  assign update_ready_o = ready && bank_update_ready[update_bank];
+  assign walk_ready_o   = ready && bank_walk_ready[walk_bank];
 
   // banks
   bank_mask_t                           lookup_want;
@@ -114,9 +123,12 @@ module rhn_sf
         .rst_ni         (rst_ni),
         .clear_valid_i  (clear_valid),
         .clear_index_i  (clear_index),
-        .req_valid_i    (bank_req_valid[bank]),
-        .req_i          (req_i),
-        .req_ready_o    (bank_req_ready[bank]),
+        .lookup_valid_i (bank_lookup_valid[bank]),
+        .lookup_i       (lookup_i),
+        .lookup_ready_o (bank_lookup_ready[bank]),
+        .update_valid_i (bank_update_valid[bank]),
+        .update_i       (update_i),
+        .update_ready_o (bank_update_ready[bank]),
         .walk_valid_i   (bank_walk_valid[bank]),
         .walk_index_i   (walk_index),
         .walk_exit_i    (walk_exit_i),
@@ -294,21 +306,30 @@ module rhn_sf
   `RHN_ASSERT_INIT(
       SizeValid,
       NumSets >= 16 && NumSets <= SfSetsFull && (NumSets & (NumSets - 1)) == 0 && NumEntries <= MaxEntries)
-  `RHN_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
+  `RHN_ASSERT_KNOWN(LookupValidKnown, lookup_valid_i)
+  `RHN_ASSERT_KNOWN(UpdateValidKnown, update_valid_i)
   `RHN_ASSERT_KNOWN(WalkValidKnown, walk_valid_i)
   `RHN_ASSERT_KNOWN(AvailKnown, victim_avail_i)
   `RHN_ASSERT_KNOWN(ResValidKnown, res_valid_o)
   `RHN_ASSERT_KNOWN(DoneValidKnown, done_valid_o)
   `RHN_ASSERT_KNOWN(VictimValidKnown, victim_valid_o)
   `RHN_ASSERT_KNOWN(ProbeValidKnown, probe_valid_o)
-  `RHN_ASSERT_STABLE_HANDSHAKE(Req, req_valid_i, req_ready_o, req_i)
+  `RHN_ASSERT_STABLE_HANDSHAKE(Lookup, lookup_valid_i, lookup_ready_o, lookup_i)
+  `RHN_ASSERT_STABLE_HANDSHAKE(Update, update_valid_i, update_ready_o, update_i)
   `RHN_ASSERT_STABLE_HANDSHAKE(Walk, walk_valid_i, walk_ready_o, walk_set_i)
-  `RHN_ASSERT(ReqAfterReady, req_valid_i && req_ready_o |-> ready_o)
+  `RHN_ASSERT(LookupAfterReady, lookup_valid_i && lookup_ready_o |-> ready_o)
+  `RHN_ASSERT(UpdateAfterReady, update_valid_i && update_ready_o |-> ready_o)
   `RHN_ASSERT(WalkAfterReady, walk_valid_i && walk_ready_o |-> ready_o)
-  `RHN_ASSERT(ReqEntryInRange, req_valid_i |-> 32'(req_i.entry) < NumEntries)
-  `RHN_ASSERT(
-      AllocationHasWay,
-      req_valid_i && (req_i.op == SfAllocate || (req_i.op == SfLookup && req_i.allocate)) |-> req_i.way_enable != '0)
+  `RHN_ASSERT(LookupEntryInRange, lookup_valid_i |-> 32'(lookup_i.entry) < NumEntries)
+  `RHN_ASSERT(UpdateEntryInRange, update_valid_i |-> 32'(update_i.entry) < NumEntries)
+  `RHN_ASSERT(LookupPortOp, lookup_valid_i |-> lookup_i.op == SfLookup)
+  `RHN_ASSERT(UpdatePortOp, update_valid_i |-> update_i.op == SfUpdate || update_i.op == SfAllocate)
+  `RHN_ASSERT(OneRequestPerEntry,
+              lookup_valid_i && update_valid_i |-> lookup_i.entry != update_i.entry)
+  `RHN_ASSERT(LookupAllocationHasWay,
+              lookup_valid_i && lookup_i.allocate |-> lookup_i.way_enable != '0)
+  `RHN_ASSERT(AllocationHasWay,
+              update_valid_i && update_i.op == SfAllocate |-> update_i.way_enable != '0)
   `RHN_ASSERT(WalkSetInRange, walk_valid_i |-> 32'(walk_set_i) < NumSets)
   `RHN_ASSERT_ONEHOT0(OneResult, bank_res_valid)
   `RHN_ASSERT_ONEHOT0(OneWalkResult, bank_walk_result)
@@ -319,5 +340,8 @@ module rhn_sf
   `RHN_COVER(VictimsBackToBack, victim_valid_o && $past(victim_valid_o))
   `RHN_COVER(ProbeContended, $countones(probe_want) > 1)
   `RHN_COVER(LookupContended, $countones(lookup_want) > 1)
+  `RHN_COVER(
+      BothPortsOneBank,
+      lookup_valid_i && lookup_ready_o && update_valid_i && update_ready_o && lookup_bank == update_bank)
 
 endmodule

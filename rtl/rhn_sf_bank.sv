@@ -18,9 +18,12 @@ module rhn_sf_bank
     input logic [$clog2(NumSets)-SfBankIdWidth-1:0] clear_index_i,
 
     // flow requests of this bank
-    input  logic    req_valid_i,
-    input  sf_req_t req_i,
-    output logic    req_ready_o,
+    input  logic    lookup_valid_i,
+    input  sf_req_t lookup_i,
+    output logic    lookup_ready_o,
+    input  logic    update_valid_i,
+    input  sf_req_t update_i,
+    output logic    update_ready_o,
 
     // walk requests of this bank
     input  logic                                              walk_valid_i,
@@ -169,23 +172,45 @@ module rhn_sf_bank
   logic   write;
   set_t   write_set;
 
-  // request queue
-  logic    queue_valid;
-  sf_req_t queue_head;
+  // request queues
+  logic    lookup_queued;
+  sf_req_t lookup_head;
+  logic    lookup_issue;
+  logic    update_queued;
+  sf_req_t update_head;
+  logic    update_issue;
   logic    flow_issue;
 
   rhn_fifo #(
       .T    (sf_req_t),
       .Depth(QueueDepth)
-  ) u_queue (
+  ) u_lookup_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(req_valid_i),
-      .push_data_i (req_i),
-      .push_ready_o(req_ready_o),
-      .pop_valid_o (queue_valid),
-      .pop_data_o  (queue_head),
-      .pop_ready_i (flow_issue),
+      .push_valid_i(lookup_valid_i),
+      .push_data_i (lookup_i),
+      .push_ready_o(lookup_ready_o),
+      .pop_valid_o (lookup_queued),
+      .pop_data_o  (lookup_head),
+      .pop_ready_i (lookup_issue),
+      // verilator lint_off PINCONNECTEMPTY
+      // push_ready_o alone paces the flow port
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  rhn_fifo #(
+      .T    (sf_req_t),
+      .Depth(QueueDepth)
+  ) u_update_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(update_valid_i),
+      .push_data_i (update_i),
+      .push_ready_o(update_ready_o),
+      .pop_valid_o (update_queued),
+      .pop_data_o  (update_head),
+      .pop_ready_i (update_issue),
       // verilator lint_off PINCONNECTEMPTY
       // push_ready_o alone paces the flow port
       .count_o     ()
@@ -215,25 +240,40 @@ module rhn_sf_bank
     end
   end
 
-  // Arbitration: the write of this cycle holds the one port, then flow, then
-  // walk. The write decision follows probe_hit_i, so the hazard answer reaches
-  // the RAM address through a few gates and the issue-slot arbiters.
-  logic head_lookup;
-  logic flow_ready;
+  // Arbitration: the write of this cycle holds the one port, then the update
+  // head, then the lookup head, then walk. A lookup goes first when both heads
+  // wait and the last flow issue was an update, so updates cannot starve
+  // lookups. The write decision follows probe_hit_i, so the hazard answer
+  // reaches the RAM address through a few gates and the issue-slot arbiters.
+  logic update_ready;
+  logic lookup_ready;
   logic issue;
+  logic last_update_q;
   op_t  issue_op;
 
-  assign head_lookup = queue_head.op == SfLookup;
-  assign flow_ready = queue_valid && !write;
-  assign lookup_want_o = flow_ready && head_lookup;
-  assign flow_issue = flow_ready && (!head_lookup || lookup_grant_i);
+  assign update_ready = update_queued && !write;
+  assign lookup_ready = lookup_queued && !write;
+  assign lookup_want_o = lookup_ready && (!update_ready || last_update_q);
+  assign lookup_issue = lookup_want_o && lookup_grant_i;
+  assign update_issue = update_ready && !lookup_issue;
+  assign flow_issue = lookup_issue || update_issue;
   assign walk_want_o = walk_pending_q && !write && !flow_issue;
   assign walk_issue = walk_want_o && walk_grant_i;
   assign issue = flow_issue || walk_issue;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_update_q <= 1'b0;
+    end else if (flow_issue) begin
+      last_update_q <= update_issue;
+    end
+  end
+
   always_comb begin
-    if (flow_issue) begin
-      issue_op = flow_op(queue_head);
+    if (lookup_issue) begin
+      issue_op = flow_op(lookup_head);
+    end else if (update_issue) begin
+      issue_op = flow_op(update_head);
     end else begin
       issue_op          = '0;
       issue_op.op       = SfWalk;
@@ -478,7 +518,7 @@ module rhn_sf_bank
     end
   end
 
-  assign idle_o = !queue_valid && !walk_pending_q && !rd_valid_q && !cmp_valid_q &&
+  assign idle_o = !lookup_queued && !update_queued && !walk_pending_q && !rd_valid_q && !cmp_valid_q &&
                   !chk_valid_q && !wr_valid_q;
 
   // checks
@@ -499,11 +539,18 @@ module rhn_sf_bank
 `endif
 
   `RHN_ASSERT_INIT(SizeValid, NumSets >= 16 && (NumSets & (NumSets - 1)) == 0 && BankId < SfBanks)
-  `RHN_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
+  `RHN_ASSERT_KNOWN(LookupValidKnown, lookup_valid_i)
+  `RHN_ASSERT_KNOWN(UpdateValidKnown, update_valid_i)
   `RHN_ASSERT_KNOWN(ProbeHitKnown, probe_hit_i)
-  `RHN_ASSERT(OpFromFlow, req_valid_i |-> req_i.op != SfWalk)
-  `RHN_ASSERT(RequestBank, req_valid_i |-> req_i.line[SfBankIdWidth-1:0] == Bank)
-  `RHN_ASSERT(NothingDuringClear, clear_valid_i |-> !req_valid_i && !walk_valid_i && idle_o)
+  `RHN_ASSERT(LookupOp, lookup_valid_i |-> lookup_i.op == SfLookup)
+  `RHN_ASSERT(UpdateOp, update_valid_i |-> update_i.op == SfUpdate || update_i.op == SfAllocate)
+  `RHN_ASSERT(LookupBank, lookup_valid_i |-> lookup_i.line[SfBankIdWidth-1:0] == Bank)
+  `RHN_ASSERT(UpdateBank, update_valid_i |-> update_i.line[SfBankIdWidth-1:0] == Bank)
+  `RHN_ASSERT(NothingDuringClear,
+              clear_valid_i |-> !lookup_valid_i && !update_valid_i && !walk_valid_i && idle_o)
+  `RHN_ASSERT(OneFlowIssue, !(lookup_issue && update_issue))
+  `RHN_ASSERT(LookupAfterUpdate,
+              update_queued && lookup_queued && last_update_q && !write |-> lookup_want_o)
   `RHN_ASSERT(PortReadOrWrite, !(issue && write))
   `RHN_ASSERT(WriteAfterRead, write |-> $past(issue, 4) && $past(issue_index, 4) == wr_q.op.index)
   `RHN_ASSERT(WrittenTagsUnique, write |-> tags_unique(write_set))
@@ -514,6 +561,8 @@ module rhn_sf_bank
   `RHN_ASSERT(GrantRequested, probe_grant_i |-> probe_want_o)
   `RHN_ASSERT(LookupGrantWanted, lookup_grant_i |-> lookup_want_o)
   `RHN_ASSERT(WalkGrantWanted, walk_grant_i |-> walk_want_o)
+  `RHN_COVER(LookupTakesTurn, lookup_issue && update_queued)
+  `RHN_COVER(UpdateWhileSlotLost, update_issue && lookup_want_o && !lookup_grant_i)
   `RHN_COVER(ReplayOnLiveLine, wr_valid_q && wr_q.victim && wr_granted_q && probe_hit_i)
   `RHN_COVER(ReplayOnReserve, wr_valid_q && wr_q.victim && wr_granted_q && !victim_avail_i)
   `RHN_COVER(ReplayOnBusyWay, wr_valid_q && wr_busy_q)

@@ -3,9 +3,9 @@ rhn_flow
 
 ``rhn_flow`` runs one engine per tracker entry. Each engine holds the request
 of its entry, a plan made from the filter result, and a set of pending-job and
-waiting bits. Events addressed by entry index advance the engines, and six job
-queues carry their work to the filter, the snoop unit, the memory port, TXRSP
-lane 0 and the data buffer. The protocol the engines implement is given in the
+waiting bits. Events addressed by entry index advance the engines, and seven job
+queues carry their work to the two filter ports, the snoop unit, the memory
+port, TXRSP lane 0 and the data buffer. The protocol the engines implement is given in the
 Transactions chapter. This chapter describes how the unit implements it.
 
 Structure
@@ -31,7 +31,7 @@ Structure
    * - ``rhn_flow_engine``
      - Per-entry pending and waiting bits, and retirement.
    * - ``rhn_flow_jobs``
-     - The first-job register of a decision, job payloads and the six queues.
+     - The first-job register of a decision, job payloads and the seven queues.
    * - ``rhn_flow_queue``
      - One queue: round-robin pick over 64 entries, pick register, direct
        input and hold register.
@@ -129,7 +129,7 @@ cycle ``alloc_valid_i`` is high).
      - ``alloc_i`` is registered into the allocation register and the table.
    * - 2
      - If ``head_i`` is set for the entry, the lookup is driven from the
-       allocation register onto ``sf_req_valid_o`` without an arbiter. The
+       allocation register onto ``sf_lookup_valid_o`` without an arbiter. The
        allocation plan is computed and written.
    * - 6
      - ``sf_res_i`` arrives. The decision reads the entry's request, computes
@@ -148,6 +148,14 @@ register. A direct job that finds the hold register full sets the entry's
 pending bit instead. The pending bit of a picked job is cleared when the job is
 shown, and an entry in the pick or hold register is excluded from the pick.
 The job latency through a queue is therefore two cycles.
+
+The filter has two request ports, each with its own queue. The lookup queue
+takes the entries whose pending filter job is a LOOKUP and drives
+``sf_lookup_valid_o``. The update queue takes the entries whose pending
+filter job is an UPDATE or an SfAllocate and drives ``sf_update_valid_o``.
+An entry has at most one filter job pending, because its SfAllocate follows a
+replay report and its UPDATE follows its lookup result and the done event of
+its allocation, so an entry is never held by both queues.
 
 No 64-way arbitration or index decode sits behind a RAM read or a CAM compare.
 The decision stage follows ``sf_res_i``, which ``rhn_sf`` registers, and the

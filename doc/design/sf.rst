@@ -19,11 +19,12 @@ Structure
    * - Module
      - Contents
    * - ``rhn_sf``
-     - Routing of requests and walks to the banks, the lookup and walk issue
+     - Routing of lookups, updates and walks to the banks, the lookup and walk issue
        slots, the probe arbiter, the reserve sample, the result and walk
        result registers and the victim multiplexer.
    * - ``rhn_sf_bank``
-     - Request queue (4 deep), walk slot, arbitration, set RAM, the RD, CMP,
+     - Lookup queue and update queue (4 deep each), walk slot, arbitration,
+       set RAM, the RD, CMP,
        CHK and WR stages with their bypasses, and the victim pointer.
    * - ``rhn_sf_victim``
      - Way choice of an allocation.
@@ -110,20 +111,42 @@ selects the bypass multiplexers and the arbitration of ARB.
 Arbitration
 -----------
 
+Requests reach the filter through two ports, each accepting one request a
+cycle. The lookup port carries LOOKUP, allocating or not. The update port
+carries UPDATE and SfAllocate. Each bank has a queue of four for each port,
+and both ports can enqueue into the same bank in the same cycle. A request
+waits in its queue from the cycle after it is accepted.
+
 In every cycle a bank takes at most one operation, in this order.
 
 1. A bank that writes its set in this cycle takes nothing, because the RAM has
-   one port.
-2. The head of the request queue. A LOOKUP also needs the lookup issue slot:
-   one LOOKUP a cycle enters the four banks, granted round robin among the
-   banks that want it, so every result leaves exactly three cycles after its
+   one port. A replayed allocation writes nothing and does not block.
+2. The head of the update queue.
+3. The head of the lookup queue, if it also wins the lookup issue slot. One
+   LOOKUP a cycle enters the four banks, granted round robin among the banks
+   that want it, so every result leaves exactly three cycles after its
    arbitration and no output queue is needed.
-3. The walk slot, when the queue head did not issue. One walk a cycle enters
-   the banks, also round robin, so walk results leave one a cycle.
+4. The walk slot, when no flow request issued. One walk a cycle enters the
+   banks, also round robin, so walk results leave one a cycle.
 
-A walk thus waits while its bank has flow requests. ``req_ready_o`` is the
-queue space of the request's bank and ``walk_ready_o`` is the emptiness of the
-walk slot of its bank, both gated by ``ready_o``.
+Steps 2 and 3 trade places when both heads wait and the last flow request
+that the bank took was an update. The lookup head then wants the issue slot,
+and if another bank wins the slot the update head is taken in its place.
+Updates therefore cannot hold back lookups for more than one issue in a row
+while the slot is free, and updates never wait behind more than one lookup.
+The last-taken bit changes only when a flow request issues, so walks do not
+affect it.
+
+The two queues do not change the order rules of the pipeline. Only the head
+entry of a line sends filter requests, and it sends its UPDATE only after its
+lookup result, so a LOOKUP and an UPDATE of one line are never queued or in
+the pipeline together. Operations on different lines of one set are ordered
+by the bypass of the bank pipeline, whichever queue they came from.
+
+A walk thus waits while its bank has flow requests. ``lookup_ready_o`` and
+``update_ready_o`` are the space of the request's queue in the request's
+bank, and ``walk_ready_o`` is the emptiness of the walk slot of its bank, all
+gated by ``ready_o``.
 
 Operations
 ----------
@@ -244,8 +267,8 @@ Clear after reset
 
 After reset every bank writes zeros to one set a cycle, all banks together,
 from index 0 upwards. ``ready_o`` rises in cycle ``NumSets`` / 4 after reset,
-counting the first cycle out of reset as cycle 0. Until then ``req_ready_o``
-and ``walk_ready_o`` are low, and ``rhn_ingress`` gives no RXREQ credit.
+counting the first cycle out of reset as cycle 0. Until then
+``lookup_ready_o``, ``update_ready_o`` and ``walk_ready_o`` are low, and ``rhn_ingress`` gives no RXREQ credit.
 ``idle_o`` is high when ``ready_o`` is high and no operation is queued, in a
 walk slot, in a stage or in an output register.
 
@@ -262,9 +285,13 @@ Ports
    * - ``ready_o``
      - out
      - The clear after reset is done.
-   * - ``req_valid_i``, ``req_i``, ``req_ready_o``
+   * - ``lookup_valid_i``, ``lookup_i``, ``lookup_ready_o``
      - in
-     - Operation from ``rhn_flow``. ``req_i`` holds while not accepted.
+     - LOOKUP from ``rhn_flow``. ``lookup_i`` holds while not accepted.
+   * - ``update_valid_i``, ``update_i``, ``update_ready_o``
+     - in
+     - UPDATE or SfAllocate from ``rhn_flow``. ``update_i`` holds while not
+       accepted. The two ports never carry the same entry in one cycle.
    * - ``res_valid_o``, ``res_o``
      - out
      - Lookup result, from a register.

@@ -6,9 +6,12 @@ interface rhn_sf_tb_if (
 
   logic                                   rst_n;
   logic                                   ready;
-  logic                                   req_valid;
-  sf_req_t                                req;
-  logic                                   req_ready;
+  logic                                   lookup_valid;
+  sf_req_t                                lookup;
+  logic                                   lookup_ready;
+  logic                                   update_valid;
+  sf_req_t                                update;
+  logic                                   update_ready;
   logic                                   res_valid;
   sf_result_t                             res;
   logic          [           SfBanks-1:0] done_valid;

@@ -49,6 +49,17 @@ package rhn_sf_tb_pkg;
     longint  not_before;
   } send_t;
 
+  // a request in a bank queue and the cycle it was accepted in
+  typedef struct {
+    sf_req_t req;
+    longint  cycle;
+  } queued_t;
+
+  typedef enum int {
+    LookupPort,
+    UpdatePort
+  } port_e;
+
   typedef struct {
     int unsigned set;
     cluster_mask_t exit;
@@ -102,9 +113,11 @@ package rhn_sf_tb_pkg;
     string test_name;
 
     txn_t txn[NumEntries];
-    send_t send_q[$];
+    send_t send_q[2][$];
     walk_req_t walk_q[$];
-    sf_req_t accepted[SfBanks][$];
+    queued_t accepted[2][SfBanks][$];
+    bit last_update[SfBanks];
+    bit lookup_issued[longint];
     walk_req_t walks_in[SfBanks][$];
     pend_t pend[SfBanks][$];
     longint last_issue[SfBanks];
@@ -123,7 +136,7 @@ package rhn_sf_tb_pkg;
     int unsigned bi_delay_min;
     int unsigned bi_delay_max;
     bit probe_hit_next;
-    bit presenting;
+    bit presenting[2];
     bit checking;
 
     // statistics
@@ -138,6 +151,8 @@ package rhn_sf_tb_pkg;
     int unsigned stat_probe_lost;
     int unsigned stat_probe_hit;
     int unsigned stat_reserve_short;
+    int unsigned stat_both_ports;
+    int unsigned stat_lookup_turn;
     int unsigned stat_back_to_back_victims;
     longint last_victim_cycle;
 
@@ -230,8 +245,12 @@ package rhn_sf_tb_pkg;
       return request;
     endfunction
 
+    function port_e port_of(sf_op_e op);
+      return op == SfLookup ? LookupPort : UpdatePort;
+    endfunction
+
     function void send(sf_op_e op, int unsigned entry, int unsigned delay);
-      send_q.push_back('{req: make_req(op, entry), not_before: now + delay});
+      send_q[port_of(op)].push_back('{req: make_req(op, entry), not_before: now + delay});
     endfunction
 
     function int free_entry();
@@ -242,8 +261,8 @@ package rhn_sf_tb_pkg;
     endfunction
 
     function bit txn_waits_send(int unsigned entry);
-      foreach (send_q[index]) begin
-        if (send_q[index].req.entry == entry_id_t'(entry)) return 1'b1;
+      foreach (send_q[port, index]) begin
+        if (send_q[port][index].req.entry == entry_id_t'(entry)) return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -306,6 +325,32 @@ package rhn_sf_tb_pkg;
         close_txn(entry);
       end
     endfunction
+
+    // Bank arbitration: the update head goes first, and the lookup head takes
+    // its turn after an update. A request waits in its queue from the cycle
+    // after it was accepted.
+    function bit waiting(port_e port, int unsigned bank, longint issue);
+      return accepted[port][bank].size() > 0 && accepted[port][bank][0].cycle < issue;
+    endfunction
+
+    task check_turn(int unsigned bank, longint issue, port_e port);
+      if (port == LookupPort) begin
+        lookup_issued[issue] = 1'b1;
+        if (waiting(UpdatePort, bank, issue)) begin
+          stat_lookup_turn++;
+          if (!last_update[bank]) begin
+            fail($sformatf("bank %0d lookup taken in cycle %0d ahead of a waiting update", bank,
+                           issue));
+          end
+        end
+      end else if (waiting(LookupPort, bank, issue) && last_update[bank] &&
+                   !lookup_issued.exists(issue)) begin
+        fail($sformatf(
+             "bank %0d update taken in cycle %0d while a lookup waited for its turn and the slot was free",
+             bank, issue));
+      end
+      last_update[bank] = port == UpdatePort;
+    endtask
 
     // reference predictions and checks
     task check_issue(int unsigned bank, longint issue, string what);
@@ -399,11 +444,12 @@ package rhn_sf_tb_pkg;
       bit written;
 
       bank = bank_of(txn[entry].line);
-      if (accepted[bank].size() == 0) begin
+      if (accepted[LookupPort][bank].size() == 0) begin
         fail($sformatf("result for entry %0d without a request in bank %0d", entry, bank));
         return;
       end
-      request = accepted[bank].pop_front();
+      check_turn(bank, issue, LookupPort);
+      request = accepted[LookupPort][bank].pop_front().req;
       if (request.op != SfLookup || request.entry != vif.res.entry) begin
         fail($sformatf(
              "result for entry %0d, bank %0d expects op %s of entry %0d next",
@@ -497,11 +543,12 @@ package rhn_sf_tb_pkg;
             way: way_id_t'(record.seen.candidate)
         };
       end else begin
-        if (accepted[bank].size() == 0) begin
+        if (accepted[UpdatePort][bank].size() == 0) begin
           fail($sformatf("bank %0d done for entry %0d without a request", bank, entry));
           return;
         end
-        request = accepted[bank].pop_front();
+        check_turn(bank, issue, UpdatePort);
+        request = accepted[UpdatePort][bank].pop_front().req;
         check_issue(bank, issue, "operation");
         if (request.op == SfUpdate) begin
           ref_set_t ways;
@@ -641,16 +688,25 @@ package rhn_sf_tb_pkg;
     // one cycle, sampled after the inputs settled
     task process();
       // handshakes
-      if (vif.req_valid && vif.req_ready) begin
-        if (!vif.ready) fail("request accepted before ready_o");
-        accepted[bank_of(vif.req.line)].push_back(vif.req);
-        void'(send_q.pop_front());
+      if (vif.lookup_valid && vif.lookup_ready) begin
+        if (!vif.ready) fail("lookup accepted before ready_o");
+        accepted[LookupPort][bank_of(vif.lookup.line)].push_back('{req: vif.lookup, cycle: now});
+        void'(send_q[LookupPort].pop_front());
+      end
+      if (vif.update_valid && vif.update_ready) begin
+        if (!vif.ready) fail("update accepted before ready_o");
+        accepted[UpdatePort][bank_of(vif.update.line)].push_back('{req: vif.update, cycle: now});
+        void'(send_q[UpdatePort].pop_front());
+        if (vif.lookup_valid && vif.lookup_ready &&
+            bank_of(vif.lookup.line) == bank_of(vif.update.line)) begin
+          stat_both_ports++;
+        end
       end
       if (vif.walk_valid && vif.walk_ready) begin
         if (!vif.ready) fail("walk accepted before ready_o");
         walks_in[vif.walk_set%SfBanks].push_back(walk_q.pop_front());
       end
-      if (!vif.ready && (vif.req_ready || vif.walk_ready || vif.idle))
+      if (!vif.ready && (vif.lookup_ready || vif.update_ready || vif.walk_ready || vif.idle))
         fail("port open or idle during the clear");
 
       // inputs and probe of this cycle
@@ -727,6 +783,7 @@ package rhn_sf_tb_pkg;
         foreach (probe_rec[cycle]) if (cycle < now - 16) keys.push_back(cycle);
         foreach (keys[index]) begin
           probe_rec.delete(keys[index]);
+          lookup_issued.delete(keys[index]);
           avail_rec.delete(keys[index]);
           hit_rec.delete(keys[index]);
           expect_victim.delete(keys[index]);
@@ -739,14 +796,25 @@ package rhn_sf_tb_pkg;
     // inputs of the next cycle, driven just after the edge
     task drive();
       vif.probe_hit = probe_hit_next;
-      if (send_q.size() > 0 && (presenting || send_q[0].not_before <= now)) begin
-        vif.req_valid = 1'b1;
-        vif.req       = send_q[0].req;
-        presenting    = 1'b1;
+      if (send_q[LookupPort].size() > 0 &&
+          (presenting[LookupPort] || send_q[LookupPort][0].not_before <= now)) begin
+        vif.lookup_valid = 1'b1;
+        vif.lookup = send_q[LookupPort][0].req;
+        presenting[LookupPort] = 1'b1;
       end else begin
-        vif.req_valid = 1'b0;
-        vif.req       = '0;
-        presenting    = 1'b0;
+        vif.lookup_valid = 1'b0;
+        vif.lookup = '0;
+        presenting[LookupPort] = 1'b0;
+      end
+      if (send_q[UpdatePort].size() > 0 &&
+          (presenting[UpdatePort] || send_q[UpdatePort][0].not_before <= now)) begin
+        vif.update_valid = 1'b1;
+        vif.update = send_q[UpdatePort][0].req;
+        presenting[UpdatePort] = 1'b1;
+      end else begin
+        vif.update_valid = 1'b0;
+        vif.update = '0;
+        presenting[UpdatePort] = 1'b0;
       end
       if (walk_q.size() > 0) begin
         vif.walk_valid    = 1'b1;
@@ -777,7 +845,8 @@ package rhn_sf_tb_pkg;
         @(negedge vif.clk);
         if (vif.rst_n && checking) begin
           process();
-          if (vif.req_valid && vif.req_ready) presenting = 1'b0;
+          if (vif.lookup_valid && vif.lookup_ready) presenting[LookupPort] = 1'b0;
+          if (vif.update_valid && vif.update_ready) presenting[UpdatePort] = 1'b0;
         end
       end
     endtask
@@ -791,9 +860,11 @@ package rhn_sf_tb_pkg;
     endtask
 
     function bit quiet();
-      if (send_q.size() > 0 || walk_q.size() > 0) return 1'b0;
+      if (send_q[LookupPort].size() > 0 || send_q[UpdatePort].size() > 0 || walk_q.size() > 0)
+        return 1'b0;
       for (int bank = 0; bank < SfBanks; bank++) begin
-        if (accepted[bank].size() > 0 || pend[bank].size() > 0 || walks_in[bank].size() > 0) begin
+        if (accepted[LookupPort][bank].size() > 0 || accepted[UpdatePort][bank].size() > 0 ||
+            pend[bank].size() > 0 || walks_in[bank].size() > 0) begin
           return 1'b0;
         end
       end
@@ -845,27 +916,33 @@ package rhn_sf_tb_pkg;
       #5;
       checking = 1'b0;
       vif.rst_n = 1'b0;
-      vif.req_valid = 1'b0;
-      vif.req = '0;
+      vif.lookup_valid = 1'b0;
+      vif.lookup = '0;
+      vif.update_valid = 1'b0;
+      vif.update = '0;
       vif.walk_valid = 1'b0;
       vif.walk_set = '0;
       vif.walk_exit = '0;
       vif.walk_disabled = '0;
       vif.probe_hit = 1'b0;
       probe_hit_next = 1'b0;
-      presenting = 1'b0;
+      presenting = '{1'b0, 1'b0};
       repeat (2) @(posedge vif.clk);
       #1;
-      if (vif.ready || vif.req_ready || vif.walk_ready || vif.res_valid || vif.done_valid != '0 || vif.victim_valid ||
+      if (vif.ready || vif.lookup_ready || vif.update_ready || vif.walk_ready || vif.res_valid || vif.done_valid != '0 || vif.victim_valid ||
           vif.probe_valid || vif.walk_result_valid) begin
         fail("outputs active in reset");
       end
       model.clear();
       foreach (txn[entry]) txn[entry].phase = TxFree;
-      send_q.delete();
+      send_q[LookupPort].delete();
+      send_q[UpdatePort].delete();
       walk_q.delete();
+      lookup_issued.delete();
       for (int bank = 0; bank < SfBanks; bank++) begin
-        accepted[bank].delete();
+        accepted[LookupPort][bank].delete();
+        accepted[UpdatePort][bank].delete();
+        last_update[bank] = 1'b0;
         walks_in[bank].delete();
         pend[bank].delete();
         last_issue[bank] = -1;
@@ -930,10 +1007,10 @@ package rhn_sf_tb_pkg;
 
     function void report();
       $display(
-          "rhn_sf: %0d transactions, %0d hits, %0d pending allocations, %0d replays (%0d busy way, %0d probe lost, %0d live victim, %0d reserve short), %0d contested, %0d victims (%0d back to back), %0d walks",
+          "rhn_sf: %0d transactions, %0d hits, %0d pending allocations, %0d replays (%0d busy way, %0d probe lost, %0d live victim, %0d reserve short), %0d contested, %0d victims (%0d back to back), %0d walks, %0d same-bank pushes on both ports, %0d lookups taken past a waiting update",
           stat_txns, stat_hits, stat_pending, stat_replays, stat_busy, stat_probe_lost,
           stat_probe_hit, stat_reserve_short, stat_contested, stat_victims,
-          stat_back_to_back_victims, stat_walks);
+          stat_back_to_back_victims, stat_walks, stat_both_ports, stat_lookup_turn);
     endfunction
 
     `include "tb_rhn_sf_tests.svh"

@@ -361,6 +361,50 @@ task test_walk();
 endtask
 
 // random traffic on a few sets of every bank
+// both ports into one bank: the queues fill, lookups take their turn
+// between updates, and an update and an allocation of one set meet in the
+// pipeline from different queues
+task test_two_ports();
+  line_t lines[SfWays];
+  line_t fresh[8];
+  int updates[8];
+  int lookups[8];
+  int entry;
+  int unsigned turns;
+  dir_state_t state = make_state(16'h0300, 1'b1, 4'd9, 1'b0);
+
+  reset_dut();
+  for (int way = 0; way < 8; way++) begin
+    lines[way] = make_line(80 + way, 21);
+    run_txn(lines[way], 1'b1, PlanState, random_state(), entry);
+  end
+  for (int index = 0; index < 8; index++) fresh[index] = make_line(120 + index, 21 + 4 * index);
+  wait_quiet();
+
+  // eight of each in the same cycles, more than the queues hold
+  turns = stat_lookup_turn;
+  for (int index = 0; index < 8; index++) begin
+    updates[index] = start_update(lines[index], index, index % 2 ? PlanInvalidate : PlanState,
+                                  state);
+    lookups[index] = start_txn(fresh[index], 4'd2, AllWays, 1'b1, PlanNone, '0, 1'b0, 0);
+  end
+  for (int index = 0; index < 8; index++) begin
+    wait_txn(updates[index]);
+    wait_txn(lookups[index]);
+  end
+  wait_quiet();
+  if (stat_lookup_turn == turns) fail("no lookup took its turn past a waiting update");
+
+  for (int index = 0; index < 8; index++) begin
+    run_txn(lines[index], 1'b0, PlanNone, '0, entry);
+    expect_equal($sformatf("line of way %0d present", index), txn[entry].hit, index % 2 ? 0 : 1);
+    if (index % 2 == 0 && txn[entry].seen_state != state) fail("updated line lost its state");
+    run_txn(fresh[index], 1'b0, PlanNone, '0, entry);
+    expect_equal($sformatf("allocated line %0d present", index), txn[entry].hit, 1);
+  end
+  wait_quiet();
+endtask
+
 task random_traffic(int unsigned transactions, int unsigned cycles_limit);
   int unsigned sets[8];
   longint unsigned tags[24];
@@ -447,6 +491,7 @@ task run_tests(string only);
       "victim_live",
       "reserve",
       "bypass",
+      "two_ports",
       "all_live",
       "way_enable",
       "walk",
@@ -467,6 +512,7 @@ task run_tests(string only);
       "victim_live": test_victim_live();
       "reserve": test_reserve();
       "bypass": test_bypass();
+      "two_ports": test_two_ports();
       "all_live": test_all_live();
       "way_enable": test_way_enable();
       "walk": test_walk();
