@@ -20,7 +20,7 @@ static void bytes_to_words(const uint8_t *bytes, svBitVecVal *words, int count) 
 }
 
 void rhn_dpi_init(int num_sets, int num_entries, int home_nid, int slice_id, int sub_nid, int seed,
-                  int exact_victims, int trace) {
+                  int exact_victims, int trace, int axi) {
   rhn_model_cfg_t cfg;
   memset(&cfg, 0, sizeof(cfg));
   cfg.num_sets = num_sets;
@@ -31,7 +31,7 @@ void rhn_dpi_init(int num_sets, int num_entries, int home_nid, int slice_id, int
   cfg.seed = (uint32_t)seed;
   cfg.exact_victims = exact_victims;
   cfg.trace = trace;
-  cfg.retry_latency = 8;
+  cfg.axi = axi;
   rhn_model_init(&cfg);
 }
 

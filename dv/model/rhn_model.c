@@ -96,6 +96,10 @@ struct txn {
   int must_retry;
   uint64_t popped_at;
   txn_t *pnext;
+  txn_t *wnext; /* RetryAck window still open */
+  uint64_t lane1_at_pop;
+  int credit_cycles;
+  int window_closed;
   int fifo_waiting;
   long class_grants_seen;
   int quiesce_seen;
@@ -192,6 +196,8 @@ static txn_t *unact_head, *unact_tail;
 static txn_t *pending_alloc[256];
 static int pending_allocs;
 static txn_t *pop_head, *pop_tail;
+static txn_t *window_head, *window_tail;
+static uint64_t lane1_flits;
 static memw_t *sn_writes[256];
 static rhn_sndat_t early_data[256][2];
 static int early_beats[256];
@@ -1220,6 +1226,12 @@ void rhn_model_rxreq_popped(uint64_t cycle) {
   pop_head = t->pnext;
   if (!pop_head) pop_tail = NULL;
   t->popped_at = cycle;
+  if (t->allow_retry) {
+    t->lane1_at_pop = lane1_flits;
+    t->wnext = NULL;
+    if (window_tail) window_tail->wnext = t; else window_head = t;
+    window_tail = t;
+  }
   cls = is_cluster(t->src) ? 0 : 1;
   t->fifo_waiting = fifo_len[cls] > 0;
   t->class_grants_seen = class_grants[cls];
@@ -1249,18 +1261,34 @@ static void retry_allocations(void) {
   }
 }
 
-/* lane1_idle_with_credit describes the cycle before this one */
-void rhn_model_tick(uint64_t cycle, int lane1_idle_with_credit) {
-  txn_t *t, *next;
+/* lane1_credit tells whether lane 1 held a credit in the cycle sampled now, or is -1 at the start of a cycle */
+void rhn_model_tick(uint64_t cycle, int lane1_credit) {
+  txn_t *t, *next, **link;
   now = cycle;
-  if (pending_allocs) retry_allocations();
-  if (!lane1_idle_with_credit) return;
-  for (t = unact_head; t; t = next) {
-    next = t->unext;
-    if (t->kind != K_REQ || t->confirmed) continue;
-    if (!t->popped_at || t->popped_at + (uint64_t)cfg.retry_latency > cycle - 1) break;
-    confirm(t);
+  if (lane1_credit < 0) {
+    if (pending_allocs) retry_allocations();
+    return;
   }
+
+  /* a request whose RetryAck window closed without one is accepted */
+  link = &window_head;
+  window_tail = NULL;
+  for (t = window_head; t; t = next) {
+    next = t->wnext;
+    if (!t->retried && !t->retired) {
+      if (t->popped_at < cycle) t->credit_cycles += lane1_credit;
+      if (lane1_flits - t->lane1_at_pop <= RHN_RETRY_ACK_FLITS && t->credit_cycles < RHN_RETRY_ACK_CYCLES) {
+        *link = t;
+        link = &t->wnext;
+        window_tail = t;
+        continue;
+      }
+      t->window_closed = 1;
+      if (!t->confirmed) confirm(t);
+    }
+    t->wnext = NULL;
+  }
+  *link = NULL;
   for (t = unact_head; t; t = next) {
     next = t->unext;
     if (t->confirmed && !t->activated && line_head(t->ln) == t) activate(t);
@@ -1317,6 +1345,10 @@ static void got_retry(const rhn_rsp_t *rsp) {
     fail("RetryAck to %d txn %d matches no open request", rsp->tgt, rsp->txn_id);
     return;
   }
+  if (t->window_closed)
+    fail("%s: RetryAck after its bound (%d other lane 1 flits, %d cycles with a lane 1 credit since the RXREQ "
+         "credit return)",
+         txn_name(t), (int)(lane1_flits - t->lane1_at_pop), t->credit_cycles);
   if (!t->allow_retry && !t->must_retry) fail("%s has AllowRetry clear and was retried", txn_name(t));
   if (t->started) fail("%s was retried after it was served", txn_name(t));
   else if (t->activated && !undo_activation(t)) fail("%s was retried after its victim was snooped", txn_name(t));
@@ -1587,6 +1619,7 @@ void rhn_model_txrsp(int lane, const rhn_rsp_t *rsp) {
   txn_t *t;
   int bit;
   if (lane == 1) {
+    lane1_flits++;
     if (rsp->opcode == RHN_RSP_RETRY_ACK) got_retry(rsp);
     else if (rsp->opcode == RHN_RSP_PCRD_GRANT) got_grant(rsp);
     else fail("opcode 0x%x on response lane 1", rsp->opcode);
@@ -2009,6 +2042,7 @@ void rhn_model_csr(const rhn_model_csr_t *next) {
   if (next->quiesce && !csr.quiesce) quiesce_cycle = now;
   csr = *next;
   csr.member = member;
+  if (cfg.axi) csr.dmt_en = 0;
   last_csr_cycle = now;
   if (newly) disable_walking |= newly;
 }
@@ -2052,7 +2086,6 @@ void rhn_model_init(const rhn_model_cfg_t *init) {
   cfg = *init;
   if (cfg.num_sets <= 0 || cfg.num_sets > MAX_SETS) cfg.num_sets = MAX_SETS;
   if (cfg.num_entries <= 0 || cfg.num_entries > 64) cfg.num_entries = 64;
-  if (cfg.retry_latency <= 0) cfg.retry_latency = 4;
   set_mask = cfg.num_sets - 1;
   rhn_model_reset();
 }
@@ -2088,13 +2121,14 @@ void rhn_model_reset(void) {
   fifo_len[0] = fifo_len[1] = 0;
   unact_head = unact_tail = NULL;
   pop_head = pop_tail = NULL;
+  window_head = window_tail = NULL;
   pending_allocs = 0;
   exit_walking = disable_walking = exit_pending = 0;
   memset(early_beats, 0, sizeof(early_beats));
   memset(&csr, 0, sizeof(csr));
   csr.member = 0xffffu;
   csr.dct_en = 0xfffffu;
-  csr.dmt_en = 0xfffffu;
+  csr.dmt_en = cfg.axi ? 0 : 0xfffffu;
 }
 
 int rhn_model_errors(void) { return errors; }

@@ -135,8 +135,13 @@ typedef struct {
   uint32_t seed;
   int exact_victims; /* a victim that differs from the prediction is an error */
   int trace;
-  int retry_latency; /* cycles from request flit to RetryAck leaving the retry queue */
+  int axi;           /* rhn_top_axi: no direct memory transfer, RHN_DMT_EN reads 0 */
 } rhn_model_cfg_t;
+
+/* RetryAck bound: after the RXREQ credit return of a retried request, at most this many other lane 1
+   flits leave before its RetryAck, and while lane 1 holds a credit it leaves within this many cycles */
+#define RHN_RETRY_ACK_FLITS 4
+#define RHN_RETRY_ACK_CYCLES 6
 
 /* live configuration, as the registers hold it */
 typedef struct {
@@ -149,7 +154,7 @@ typedef struct {
 
 void rhn_model_init(const rhn_model_cfg_t *cfg);
 void rhn_model_reset(void);
-void rhn_model_tick(uint64_t cycle, int lane1_idle_with_credit);
+void rhn_model_tick(uint64_t cycle, int lane1_credit);
 void rhn_model_csr(const rhn_model_csr_t *csr);
 void rhn_model_domain_exit(int cluster);
 int rhn_model_domain_exit_done(int cluster);

@@ -9,6 +9,13 @@ module rhn_tb;
   localparam node_id_t HomeNodeId = 7'd32;
   localparam logic [2:0] SliceId = 3'd0;
   localparam node_id_t SubordinateNodeId = 7'd40;
+`ifdef RHN_AXI
+  localparam bit AxiVariant = 1'b1;
+  localparam node_id_t MemoryNodeId = 7'd0;
+`else
+  localparam bit AxiVariant = 1'b0;
+  localparam node_id_t MemoryNodeId = SubordinateNodeId;
+`endif
 
   // outbound channels, as the testbench receives them
   localparam int ChSnp = 0;
@@ -100,6 +107,126 @@ module rhn_tb;
   sn_dat_flit_t sn_rxdat_flit;
   logic sn_rxdat_crd;
 
+`ifdef RHN_AXI
+  axi_manager_t axi_in;
+  axi_subordinate_t axi_out;
+  axi_id_t m_axi_awid;
+  pa_t m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_awvalid;
+  data_t m_axi_wdata;
+  be_t m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_bready;
+  axi_id_t m_axi_arid;
+  pa_t m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_arvalid;
+  logic m_axi_rready;
+
+  always_comb begin
+    axi_in.awid = m_axi_awid;
+    axi_in.awaddr = m_axi_awaddr;
+    axi_in.awlen = m_axi_awlen;
+    axi_in.awsize = m_axi_awsize;
+    axi_in.awburst = m_axi_awburst;
+    axi_in.awvalid = m_axi_awvalid;
+    axi_in.wdata = m_axi_wdata;
+    axi_in.wstrb = m_axi_wstrb;
+    axi_in.wlast = m_axi_wlast;
+    axi_in.wvalid = m_axi_wvalid;
+    axi_in.bready = m_axi_bready;
+    axi_in.arid = m_axi_arid;
+    axi_in.araddr = m_axi_araddr;
+    axi_in.arlen = m_axi_arlen;
+    axi_in.arsize = m_axi_arsize;
+    axi_in.arburst = m_axi_arburst;
+    axi_in.arvalid = m_axi_arvalid;
+    axi_in.rready = m_axi_rready;
+  end
+
+  // the reset and link tests look at the memory side through the subordinate names
+  assign sn_link_up_out = 1'b0;
+  assign sn_txreq_valid = m_axi_arvalid | m_axi_awvalid;
+  assign sn_txdat_valid = m_axi_wvalid;
+  assign sn_rxrsp_crd = m_axi_bready;
+  assign sn_rxdat_crd = m_axi_rready;
+
+  rhn_top_axi #(
+    .NumEntries(NumEntries),
+    .NumSets(NumSets),
+    .HomeNodeId(HomeNodeId),
+    .SliceId(SliceId),
+    .AxiIdWidth(AxiIdWidth)
+  ) dut (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .psel_i(psel),
+    .penable_i(penable),
+    .pwrite_i(pwrite),
+    .paddr_i(paddr),
+    .pwdata_i(pwdata),
+    .pstrb_i(pstrb),
+    .prdata_o(prdata),
+    .pready_o(pready),
+    .pslverr_o(pslverr),
+    .irq_o(irq),
+    .rn_link_up_i(rn_link_up_in),
+    .rn_link_up_o(rn_link_up_out),
+    .rxreq_valid_i(rxreq_valid),
+    .rxreq_flit_i(rxreq_flit),
+    .rxreq_crd_o(rxreq_crd),
+    .rxrsp_valid_i(rxrsp_valid),
+    .rxrsp_flit_i(rxrsp_flit),
+    .rxrsp_crd_o(rxrsp_crd),
+    .rxdat_valid_i(rxdat_valid),
+    .rxdat_flit_i(rxdat_flit),
+    .rxdat_crd_o(rxdat_crd),
+    .txsnp_valid_o(txsnp_valid),
+    .txsnp_flit_o(txsnp_flit),
+    .txsnp_crd_i(txsnp_crd),
+    .txrsp_valid_o(txrsp_valid),
+    .txrsp_flit_o(txrsp_flit),
+    .txrsp_crd_i(txrsp_crd),
+    .txdat_valid_o(txdat_valid),
+    .txdat_flit_o(txdat_flit),
+    .txdat_crd_i(txdat_crd),
+    .m_axi_awid_o(m_axi_awid),
+    .m_axi_awaddr_o(m_axi_awaddr),
+    .m_axi_awlen_o(m_axi_awlen),
+    .m_axi_awsize_o(m_axi_awsize),
+    .m_axi_awburst_o(m_axi_awburst),
+    .m_axi_awvalid_o(m_axi_awvalid),
+    .m_axi_awready_i(axi_out.awready),
+    .m_axi_wdata_o(m_axi_wdata),
+    .m_axi_wstrb_o(m_axi_wstrb),
+    .m_axi_wlast_o(m_axi_wlast),
+    .m_axi_wvalid_o(m_axi_wvalid),
+    .m_axi_wready_i(axi_out.wready),
+    .m_axi_bid_i(axi_out.bid),
+    .m_axi_bresp_i(axi_out.bresp),
+    .m_axi_bvalid_i(axi_out.bvalid),
+    .m_axi_bready_o(m_axi_bready),
+    .m_axi_arid_o(m_axi_arid),
+    .m_axi_araddr_o(m_axi_araddr),
+    .m_axi_arlen_o(m_axi_arlen),
+    .m_axi_arsize_o(m_axi_arsize),
+    .m_axi_arburst_o(m_axi_arburst),
+    .m_axi_arvalid_o(m_axi_arvalid),
+    .m_axi_arready_i(axi_out.arready),
+    .m_axi_rid_i(axi_out.rid),
+    .m_axi_rdata_i(axi_out.rdata),
+    .m_axi_rresp_i(axi_out.rresp),
+    .m_axi_rlast_i(axi_out.rlast),
+    .m_axi_rvalid_i(axi_out.rvalid),
+    .m_axi_rready_o(m_axi_rready)
+  );
+`else
   rhn_top_dmt #(
     .NumEntries(NumEntries),
     .NumSets(NumSets),
@@ -154,6 +281,7 @@ module rhn_tb;
     .sn_rxdat_flit_i(sn_rxdat_flit),
     .sn_rxdat_crd_o(sn_rxdat_crd)
   );
+`endif
 
   // test state
   rhn_env env;
@@ -181,7 +309,6 @@ module rhn_tb;
   int credit_percent[NumTxChannels];
   int rx_credits[NumRxChannels];
   int send_percent;
-  bit lane1_idle;
   int rxreq_initial;
   int lane1_held_before;
   bit rn_up_q;
@@ -241,6 +368,11 @@ module rhn_tb;
     bit rn_up = rn_link_up_out && rn_link_up_in;
     bit sn_up = sn_link_up_out && sn_link_up_in;
     // the memory port first: a ReadReceipt or Comp may leave in the cycle its memory access does
+`ifdef RHN_AXI
+    if (axi_in.arvalid && probe_armed && probe_end == 0) probe_end = cycle;
+    if (env.axi.sample(axi_in)) last_activity = cycle;
+    if (env.axi.read_issued) last_sn_read_txn = env.axi.last_read_id;
+`else
     if (sn_txreq_valid) begin
       take_tx(ChSnReq);
       if (!sn_up) fail("SN TXREQ flit while the link is down");
@@ -270,6 +402,7 @@ module rhn_tb;
                      int'(sn_txdat_flit.be), sn_txdat_flit.data);
       buf_sn_dat.push_back(sn_txdat_flit);
     end
+`endif
     if (txsnp_valid) begin
       take_tx(ChSnp);
       if (!rn_up) fail("TXSNP flit while the link is down");
@@ -305,8 +438,6 @@ module rhn_tb;
         else buf_rsp1.push_back(flit);
       end
     end
-    // the slice could use only the credits it held before the last pulse
-    lane1_idle = lane1_held_before > 0 && !txrsp_valid[1];
     if (txdat_valid) begin
       take_tx(ChDat);
       if (!rn_up) fail("TXDAT flit while the link is down");
@@ -368,13 +499,14 @@ module rhn_tb;
     automatic bit sn_up;
     cycle = cycle + 1;
     env.cycle = cycle;
-    rhn_dpi_tick(cycle, 0);
+    rhn_dpi_tick(cycle, -1);
     rn_up = rn_link_up_out && rn_link_up_in;
     sn_up = sn_link_up_out && sn_link_up_in;
 
+    // the slice could use only the lane 1 credits it held before the last pulse
     if (running) begin
       sample_outputs();
-      rhn_dpi_tick(cycle, int'(lane1_idle));
+      rhn_dpi_tick(cycle, int'(lane1_held_before > 0));
     end
 
     // link state changes discard credits on both sides
@@ -415,9 +547,16 @@ module rhn_tb;
       consume();
       env.step_direct();
       env.sub.step();
+`ifdef RHN_AXI
+      env.axi.drive(axi_in);
+`endif
       if (traffic_on)
         for (int i = 0; i < NumRequesters; i++) env.requester[i].random_step(issue_percent);
     end
+
+`ifdef RHN_AXI
+    axi_out <= running ? env.axi.out : '0;
+`endif
 
     // credits toward the slice
     txsnp_crd <= 1'b0;
@@ -595,6 +734,11 @@ module rhn_tb;
     hold_and_drain();
     apb_write(RegDctEn, dct);
     apb_write(RegDmtEn, dmt);
+    if (AxiVariant) begin
+      logic [31:0] value;
+      apb_read(RegDmtEn, value);
+      if (value != 0) fail($sformatf("RHN_DMT_EN reads 0x%08h on the axi variant", value));
+    end
     csr_dct = dct;
     csr_dmt = dmt;
     rhn_dpi_csr(int'(csr_dct), int'(csr_dmt), int'(csr_way_disable), int'(csr_quiesce));
@@ -694,6 +838,13 @@ module rhn_tb;
     if (got != state) fail($sformatf("cluster %0d holds line %h in state %0d, expected %0d", node, la, got, state));
   endfunction
 
+  // on axi every memory read returns through the home
+  function automatic int memory_path(int path);
+    if (AxiVariant && path == PathDirect) return PathHome;
+    if (AxiVariant && path == PathSepDirect) return PathSepHome;
+    return path;
+  endfunction
+
   function automatic void expect_path(int path, int base, int count, string what);
     int now_count = rhn_dpi_path_count(path);
     if (now_count - base != count)
@@ -780,7 +931,7 @@ module rhn_tb;
                                           "victim_token_deadlock", "writeback_snoop_crossing",
                                           "reset_link_credits"});
     rhn_dpi_init(int'(NumSets), int'(NumEntries), int'(HomeNodeId), int'(SliceId), int'(SubordinateNodeId),
-                 int'(seed), exact_victims, trace_level);
+                 int'(seed), exact_victims, trace_level, int'(AxiVariant));
     watchdog_limit = 20000;
     issue_percent = 5;
     send_percent = 100;
@@ -815,11 +966,20 @@ module rhn_tb;
     txdat_crd = 1'b0;
     sn_txreq_crd = 1'b0;
     sn_txdat_crd = 1'b0;
+`ifdef RHN_AXI
+    axi_out = '0;
+    // the measured tests run without memory backpressure
+    if (!$value$plusargs("AXI_BACKPRESSURE=%d", num))
+      num = !(test_name inside {"throughput", "domain_exit_under_load", "latency"});
+    axi_backpressure = num != 0;
+    if (axi_backpressure) env.axi.random_backpressure();
+`endif
     csr_dct = ResetTransferEnable;
-    csr_dmt = ResetTransferEnable;
+    csr_dmt = AxiVariant ? 0 : ResetTransferEnable;
     csr_way_disable = 0;
     csr_quiesce = 0;
-    $display("tb: test %s seed %0d NumSets %0d NumEntries %0d", test_name, seed, NumSets, NumEntries);
+    $display("tb: test %s seed %0d variant %s NumSets %0d NumEntries %0d", test_name, seed, AxiVariant ? "axi" : "dmt",
+             NumSets, NumEntries);
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     running = 1;

@@ -5,7 +5,7 @@ package rhn_tb_pkg;
   // reference model
   import "DPI-C" function void rhn_dpi_init(input int num_sets, input int num_entries, input int home_nid,
                                             input int slice_id, input int sub_nid, input int seed,
-                                            input int exact_victims, input int trace);
+                                            input int exact_victims, input int trace, input int axi);
   import "DPI-C" function void rhn_dpi_reset();
   import "DPI-C" function void rhn_dpi_tick(input longint cycle, input int lane1_idle);
   import "DPI-C" function void rhn_dpi_csr(input int dct_en, input int dmt_en, input int way_disable,
@@ -49,6 +49,9 @@ package rhn_tb_pkg;
   import "DPI-C" function int rhn_dpi_path_count(input int path);
 
   typedef bit [511:0] line_data_t;
+
+  // random AXI backpressure, also for the memory that a reset test builds afresh
+  bit axi_backpressure;
   typedef longint unsigned byte_mask_t;
 
   // cache model states, as the reference model numbers them
@@ -971,11 +974,10 @@ package rhn_tb_pkg;
     longint due;
   } sn_write_t;
 
-  class rhn_subordinate;
+  // backing store and knobs shared by both memory models
+  class rhn_memory;
     rhn_env env;
     line_data_t mem[longint];
-    sn_read_t reads[$];
-    sn_write_t writes[int];
     int latency_min;
     int latency_max;
     int reads_done;
@@ -985,6 +987,7 @@ package rhn_tb_pkg;
     int fail_receipts;
     longint slow_write_line;
     int slow_write_delay;
+    bit slow_write_once;
 
     function new(rhn_env parent);
       env = parent;
@@ -1002,7 +1005,40 @@ package rhn_tb_pkg;
       return mem[la];
     endfunction
 
-    function void on_req(sn_req_flit_t flit);
+    // extra write latency for the slow line, taken by its first write only when slow_write_once is set
+    function int write_delay(longint la);
+      int delay = slow_write_delay;
+      if (slow_write_line >= 0 && la != slow_write_line) return 0;
+      if (slow_write_once) begin
+        slow_write_once = 0;
+        slow_write_delay = 0;
+      end
+      return delay;
+    endfunction
+
+    virtual function void on_req(sn_req_flit_t flit);
+    endfunction
+
+    virtual function void on_dat(sn_dat_flit_t flit);
+    endfunction
+
+    virtual function void step();
+    endfunction
+
+    virtual function bit idle();
+      return 1;
+    endfunction
+  endclass
+
+  class rhn_subordinate extends rhn_memory;
+    sn_read_t reads[$];
+    sn_write_t writes[int];
+
+    function new(rhn_env parent);
+      super.new(parent);
+    endfunction
+
+    virtual function void on_req(sn_req_flit_t flit);
       if (flit.opcode == SnReqReadNoSnp || flit.opcode == SnReqReadNoSnpSep) begin
         sn_read_t read;
         int latency = env.rng.range(latency_min, latency_max);
@@ -1022,7 +1058,7 @@ package rhn_tb_pkg;
       end
     endfunction
 
-    function void on_dat(sn_dat_flit_t flit);
+    virtual function void on_dat(sn_dat_flit_t flit);
       int key = int'(flit.txn_id);
       if (!writes.exists(key)) writes[key] = '{default: '0};
       writes[key].beats[flit.data_id] = 1;
@@ -1034,11 +1070,11 @@ package rhn_tb_pkg;
     function void arm_write(int key);
       if (writes[key].have_req && writes[key].beats == 3) begin
         writes[key].due = env.cycle + env.rng.range(latency_min / 2, latency_max);
-        if (slow_write_line < 0 || longint'(writes[key].req.addr) == slow_write_line) writes[key].due += slow_write_delay;
+        writes[key].due += write_delay(longint'(writes[key].req.addr));
       end
     endfunction
 
-    function void step();
+    virtual function void step();
       // reads
       for (int i = 0; i < reads.size(); i++) begin
         sn_read_t read = reads[i];
@@ -1133,10 +1169,12 @@ package rhn_tb_pkg;
       end
     endfunction
 
-    function bit idle();
+    virtual function bit idle();
       return reads.size() == 0 && writes.num() == 0;
     endfunction
   endclass
+
+`include "rhn_axi_mem.svh"
 
   // everything outside the slice
   class rhn_env;
@@ -1146,7 +1184,8 @@ package rhn_tb_pkg;
     longint cycle;
     rhn_random rng;
     rhn_requester requester[NumRequesters];
-    rhn_subordinate sub;
+    rhn_memory sub;
+    rhn_axi_memory axi;
     bit snoop_random;
     bit allow_make_invalid;
     bit mix_mode;
@@ -1186,7 +1225,15 @@ package rhn_tb_pkg;
       slice_id = slice;
       rng = new(seed);
       for (int i = 0; i < NumRequesters; i++) requester[i] = new(this, i);
-      sub = new(this);
+`ifdef RHN_AXI
+      axi = new(this);
+      sub = axi;
+`else
+      begin
+        rhn_subordinate subordinate = new(this);
+        sub = subordinate;
+      end
+`endif
       allow_make_invalid = 1;
       next_choice = -1;
     endfunction

@@ -2,7 +2,7 @@ localparam int unsigned AllRequesters = 32'h000f_ffff;
 
 task automatic test_smoke();
   longint la = line_of(1);
-  int direct = rhn_dpi_path_count(PathDirect);
+  int direct = rhn_dpi_path_count(memory_path(PathDirect));
   int writeback = rhn_dpi_path_count(PathWriteBack);
   set_config(AllRequesters, AllRequesters);
   request_wait(0, ReqReadUnique, la);
@@ -11,7 +11,7 @@ task automatic test_smoke();
   request_wait(0, ReqWriteBackFull, la);
   expect_state(0, la, CacheStI);
   wait_quiet();
-  expect_path(PathDirect, direct, 1, "ReadUnique from memory");
+  expect_path(memory_path(PathDirect), direct, 1, "ReadUnique from memory");
   expect_path(PathWriteBack, writeback, 1, "WriteBackFull");
 endtask
 
@@ -503,22 +503,24 @@ task automatic test_errors();
   store_random(1, line_of(304));
   request_wait(1, ReqWriteBackFull, line_of(304));
   wait_quiet();
-  expect_error(10, int'(SubordinateNodeId), -1, -1, "memory write error");
+  expect_error(10, int'(MemoryNodeId), -1, -1, "memory write error");
 
   set_config(AllRequesters, AllRequesters & ~(32'h1 << 2));
   env.sub.fail_reads = 1;
   request_wait(2, ReqReadShared, line_of(305));
   if (env.requester[2].last_resp_err != int'(RespErrDerr)) fail("home read error not passed on as DERR");
-  expect_error(9, int'(SubordinateNodeId), env.requester[2].last_dbid, env.requester[2].last_dbid, "memory read error");
+  expect_error(9, int'(MemoryNodeId), env.requester[2].last_dbid, env.requester[2].last_dbid, "memory read error");
   request_wait(2, ReqEvict, line_of(305));
 
   // a DMT read whose ReadReceipt carries an error, with DERR data from the subordinate
   set_config(AllRequesters, AllRequesters);
-  env.sub.fail_receipts = 1;
-  last_sn_read_txn = -1;
-  request_wait(16, ReqReadOnce, line_of(309));
-  if (env.requester[16].last_resp_err != int'(RespErrDerr)) fail("DMT read error not seen by the requester");
-  expect_error(9, int'(SubordinateNodeId), last_sn_read_txn, last_sn_read_txn, "DMT read error");
+  if (!AxiVariant) begin
+    env.sub.fail_receipts = 1;
+    last_sn_read_txn = -1;
+    request_wait(16, ReqReadOnce, line_of(309));
+    if (env.requester[16].last_resp_err != int'(RespErrDerr)) fail("DMT read error not seen by the requester");
+    expect_error(9, int'(SubordinateNodeId), last_sn_read_txn, last_sn_read_txn, "DMT read error");
+  end
 
   // a snoop response from a cluster that was not snooped, for a live entry
   set_config(AllRequesters, AllRequesters);
@@ -574,6 +576,73 @@ task automatic test_errors();
   if (env.requester[12].last_resp_err != int'(RespErrDerr)) fail("snoop data error on both beats not passed on");
   expect_error(11, 11, env.requester[12].last_dbid, env.requester[12].last_dbid, "snoop data error on both beats",
                1);
+endtask
+
+// SLVERR and DECERR on RRESP (combined and separate data) and on BRESP
+task automatic test_axi_mem_errors();
+  logic [1:0] codes[2] = '{AxiSlvErr, AxiDecErr};
+  set_config(AllRequesters, 0);
+  for (int round = 0; round < 4; round++) begin
+    longint la = line_of(880 + round);
+    longint written = line_of(886 + round);
+    int reader = 2 + round;
+    int writer = 8 + round;
+    env.axi.read_error_resp = codes[round % 2];
+    env.axi.write_error_resp = codes[round / 2];
+
+    // a home read, with RespSepData and DataSepResp in the odd rounds
+    if (round % 2) request_wait(12, ReqReadShared, la);
+    env.sub.fail_reads = 1;
+    request_wait(reader, round % 2 ? ReqReadUnique : ReqReadShared, la);
+    if (env.requester[reader].last_resp_err != int'(RespErrDerr))
+      fail($sformatf("RRESP %0d not passed on as DERR", codes[round % 2]));
+    if (env.axi.last_read_error_id != env.requester[reader].last_dbid)
+      fail($sformatf("read error injected on ARID %0d, data came from entry %0d", env.axi.last_read_error_id,
+                     env.requester[reader].last_dbid));
+    expect_error(9, int'(MemoryNodeId), env.axi.last_read_error_id, env.axi.last_read_error_id, "AXI read error");
+    request_wait(reader, ReqEvict, la);
+
+    // a writeback whose B carries the error; the requester has completed long before
+    request_wait(writer, ReqReadUnique, written);
+    store_random(writer, written);
+    env.sub.fail_writes = 1;
+    request_wait(writer, ReqWriteBackFull, written);
+    wait_quiet();
+    expect_error(10, int'(MemoryNodeId), 128 + env.axi.last_write_error_id, env.requester[writer].last_dbid,
+                 "AXI write error");
+  end
+endtask
+
+// a writeback and then a WriteNoSnp or WriteUniquePtl to its line, with the first memory write held back while
+// other writes complete out of order; the reads after them return the later write
+task automatic test_axi_write_order();
+  set_config(AllRequesters, AllRequesters);
+  for (int round = 0; round < 6; round++) begin
+    longint la = line_of(890 + round);
+    int writer = round;
+    for (int k = 0; k < 4; k++) begin
+      request_wait(10 + k, ReqReadUnique, line_of(900 + 4 * round + k));
+      store_random(10 + k, line_of(900 + 4 * round + k));
+    end
+    request_wait(writer, ReqReadUnique, la);
+    store_random(writer, la);
+    env.sub.slow_write_line = la;
+    env.sub.slow_write_delay = 300;
+    env.sub.slow_write_once = 1;
+    request(writer, round % 2 ? ReqWriteBackPtl : ReqWriteBackFull, la);
+    for (int k = 0; k < 4; k++) request(10 + k, ReqWriteBackFull, line_of(900 + 4 * round + k));
+    wait_cycles(round);
+    case (round % 3)
+      0: request(16, ReqWriteNoSnpPtl, la, 0, env.rng.line(), env.requester[16].random_mask());
+      1: request(17, ReqWriteUniquePtl, la, 0, env.rng.line(), env.requester[17].random_mask());
+      default: request(18, ReqWriteNoSnpFull, la, 0, env.rng.line(), AllBytes);
+    endcase
+    wait_quiet();
+    if (env.sub.slow_write_once) fail("the held-back memory write was never issued");
+    request_wait(19, ReqReadNoSnp, la);
+    request_wait(9, ReqReadShared, la);
+    request_wait(9, ReqEvict, la);
+  end
 endtask
 
 // victim choice in one full set, where lines a multiple of NumSets apart share set 0
@@ -1356,8 +1425,8 @@ task automatic test_reset_link_credits();
   test_reset();
   wait_quiet();
   wait_cycles(20);
-  if (rx_credits[ChReq] != 8 || rx_credits[ChRxRsp] != 8 || rx_credits[ChRxDat] != 8 || rx_credits[ChSnRsp] != 8 ||
-      rx_credits[ChSnRxDat] != 8)
+  if (rx_credits[ChReq] != 8 || rx_credits[ChRxRsp] != 8 || rx_credits[ChRxDat] != 8 ||
+      (!AxiVariant && (rx_credits[ChSnRsp] != 8 || rx_credits[ChSnRxDat] != 8)))
     fail($sformatf("inbound credits after reset and drain: %0d %0d %0d %0d %0d", rx_credits[ChReq],
                    rx_credits[ChRxRsp], rx_credits[ChRxDat], rx_credits[ChSnRsp], rx_credits[ChSnRxDat]));
   request_wait(0, ReqReadUnique, line_of(850));
@@ -1382,6 +1451,8 @@ task automatic run_test();
     "latency": test_latency();
     "random": test_random();
     "errors": test_errors();
+    "axi_mem_errors": test_axi_mem_errors();
+    "axi_write_order": test_axi_write_order();
     "victims": test_victims();
     "victim_window": test_victim_window();
     "way_disable": test_way_disable();

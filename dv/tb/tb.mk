@@ -4,6 +4,7 @@ SEED ?= 1
 BUILD ?= build/tb_$(VARIANT)
 JOBS ?= 2
 VERILATOR ?= verilator
+TEST_TIMEOUT ?= 3600
 
 TB_DIR := dv/tb
 MODEL_DIR := dv/model
@@ -17,27 +18,42 @@ TESTS := smoke read_home read_sep read_dmt read_dmt_sep forward snoop_data make_
          writeback_snoop_crossing forward_to_silently_evicted_owner dmt_read_then_snoop_before_data \
          evict_retried_then_read_shared victim_bi_with_waiting_request exit_with_read_unique_in_flight \
          mem_write_txnid_reuse ordered_read_snoop victim_token_deadlock idle_with_mem_writes reset_link_credits \
+         axi_write_order axi_mem_errors \
          throughput domain_exit_under_load \
          random random_small
 RANDOM_TESTS := random random_small
 RANDOM_SEEDS := 1 2 3
 
+# tests of one variant only
+#   read_dmt, read_dmt_sep: ReadNoSnp and ReadNoSnpSep with data straight to the requester exist only on the
+#     subordinate port, and their home paths are covered by read_home and read_sep
+#   dmt_read_then_snoop_before_data: needs subordinate data that bypasses the home
+#   axi_mem_errors: SLVERR and DECERR on RRESP and BRESP, the AXI form of the memory errors in errors
+DMT_ONLY := read_dmt read_dmt_sep dmt_read_then_snoop_before_data
+AXI_ONLY := axi_mem_errors
+OTHER_ONLY_dmt := $(AXI_ONLY)
+OTHER_ONLY_axi := $(DMT_ONLY)
+TESTS := $(filter-out $(OTHER_ONLY_$(VARIANT)),$(TESTS))
+
+DEFINES_axi := +define+RHN_AXI
+
 TB_SOURCES := $(TB_DIR)/rhn_tb_pkg.sv $(TB_DIR)/rhn_tb.sv
-TB_INCLUDES := $(TB_DIR)/rhn_tb_tests.svh
+TB_INCLUDES := $(wildcard $(TB_DIR)/*.svh)
 MODEL_SOURCES := $(MODEL_DIR)/rhn_model.c $(MODEL_DIR)/rhn_dpi.c $(MODEL_DIR)/rhn_model.h
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
-                   --x-assign unique --x-initial unique -CFLAGS -O2 -Irtl -I$(TB_DIR) --top-module rhn_tb
+                   --x-assign unique --x-initial unique -CFLAGS -O2 -Irtl -I$(TB_DIR) --top-module rhn_tb \
+                   $(DEFINES_$(VARIANT))
 
 BIN := $(BUILD)/obj/Vrhn_tb
 
-# tests that fail on the design as it stands, one line each: name, then the reason
+# tests that fail on the design as it stands, one line each: name, or name:variant, then the reason
 KNOWN_FAILING := dv/tests/cases/known_failing.txt
 
 .PHONY: run build check_variant
 
 check_variant:
-	@if [ "$(VARIANT)" != "dmt" ]; then \
+	@if [ "$(VARIANT)" != "dmt" ] && [ "$(VARIANT)" != "axi" ]; then \
 	  echo "tb: no top-level testbench for VARIANT=$(VARIANT)"; exit 1; fi
 	@if [ ! -f $(RTL_F) ]; then echo "tb: $(RTL_F) missing"; exit 1; fi
 	@if [ ! -f $(MODELS_F) ]; then echo "tb: $(MODELS_F) missing"; exit 1; fi
@@ -50,24 +66,27 @@ $(BIN): $(TB_SOURCES) $(TB_INCLUDES) $(MODEL_SOURCES) $(wildcard rtl/*.sv rtl/*.
 	  -f $(MODELS_F) -f $(RTL_F) $(TB_SOURCES) $(MODEL_DIR)/rhn_model.c $(MODEL_DIR)/rhn_dpi.c \
 	  > $(BUILD)/build.log 2>&1 || { tail -40 $(BUILD)/build.log; exit 1; }
 
-# TEST=all runs every test at SEED and the random tests on the fixed seeds as well
+# TEST=all runs every test of the variant at SEED and the random tests on the fixed seeds as well
 run: build
 	@mkdir -p $(BUILD)/logs
-	@failed=0; \
-	if [ "$(TEST)" = "all" ]; then \
+	@if [ ! -f $(KNOWN_FAILING) ]; then echo "tb: $(KNOWN_FAILING) missing"; exit 1; fi
+	@if [ "$(TEST)" = "all" ]; then \
 	  runs=""; \
 	  for t in $(TESTS); do runs="$$runs $$t:$(SEED)"; done; \
 	  for s in $(RANDOM_SEEDS); do for t in $(RANDOM_TESTS); do \
 	    case " $$runs " in *" $$t:$$s "*) ;; *) runs="$$runs $$t:$$s";; esac; done; done; \
 	else \
+	  case " $(TESTS) " in *" $(TEST) "*) ;; \
+	    *) echo "tb: test $(TEST) is not in the $(VARIANT) suite (see dv/tb/tb.mk)"; exit 1;; esac; \
 	  runs="$(TEST):$(SEED)"; \
 	fi; \
-	if [ ! -f $(KNOWN_FAILING) ]; then echo "tb: $(KNOWN_FAILING) missing"; exit 1; fi; \
+	failed=0; \
 	for r in $$runs; do \
 	  t=$${r%%:*}; s=$${r#*:}; \
 	  log=$(BUILD)/logs/$$t.$$s.log; \
-	  reason=$$(awk -v t=$$t '$$1 == t { $$1 = ""; sub(/^ +/, ""); print; exit }' $(KNOWN_FAILING)); \
-	  $(BIN) +TEST=$$t +SEED=$$s > $$log 2>&1; \
+	  reason=$$(awk -v t=$$t -v v=$$t:$(VARIANT) '$$1 == t || $$1 == v { $$1 = ""; sub(/^ +/, ""); print; exit }' \
+	    $(KNOWN_FAILING)); \
+	  timeout $(TEST_TIMEOUT) $(BIN) +TEST=$$t +SEED=$$s > $$log 2>&1; \
 	  if grep -q "^TEST $$t SEED $$s PASSED" $$log; then \
 	    if [ -n "$$reason" ]; then echo "XPASS $$t seed $$s"; else echo "PASS $$t seed $$s"; fi; \
 	  elif [ -n "$$reason" ]; then echo "KNOWN FAIL $$t seed $$s ($$reason)"; \

@@ -1,0 +1,324 @@
+  // AXI4 memory controller behind rhn_top_axi
+  localparam int AxiIdWidth = 7;
+  localparam int AxiWriteSlots = 16;
+  localparam logic [1:0] AxiOkay = 2'b00;
+  localparam logic [1:0] AxiSlvErr = 2'b10;
+  localparam logic [1:0] AxiDecErr = 2'b11;
+
+  typedef logic [AxiIdWidth-1:0] axi_id_t;
+
+  // what the slice drives
+  typedef struct packed {
+    axi_id_t awid;
+    pa_t awaddr;
+    logic [7:0] awlen;
+    logic [2:0] awsize;
+    logic [1:0] awburst;
+    logic awvalid;
+    data_t wdata;
+    be_t wstrb;
+    logic wlast;
+    logic wvalid;
+    logic bready;
+    axi_id_t arid;
+    pa_t araddr;
+    logic [7:0] arlen;
+    logic [2:0] arsize;
+    logic [1:0] arburst;
+    logic arvalid;
+    logic rready;
+  } axi_manager_t;
+
+  // what the memory drives
+  typedef struct packed {
+    logic awready;
+    logic wready;
+    axi_id_t bid;
+    logic [1:0] bresp;
+    logic bvalid;
+    logic arready;
+    axi_id_t rid;
+    data_t rdata;
+    logic [1:0] rresp;
+    logic rlast;
+    logic rvalid;
+  } axi_subordinate_t;
+
+  typedef struct {
+    axi_id_t id;
+    longint la;
+    longint due;
+    int beats_sent;
+    int error_beat;
+    logic [1:0] error_resp;
+    line_data_t value;
+  } axi_read_t;
+
+  typedef struct {
+    axi_id_t id;
+    longint la;
+    int beats;
+    line_data_t value;
+    byte_mask_t mask;
+    longint due;
+    bit applied;
+    logic [1:0] resp;
+  } axi_write_t;
+
+  class rhn_axi_memory extends rhn_memory;
+    axi_read_t reads[$];
+    axi_write_t writes[$];
+    axi_subordinate_t out;
+    axi_manager_t last_in;
+    axi_subordinate_t last_out;
+    int slice_id;
+    int reading;
+    bit read_issued;
+    int last_read_id;
+
+    // backpressure in percent, and the chance that a read beat switches to another ID
+    int ar_ready_percent;
+    int aw_ready_percent;
+    int w_ready_percent;
+    int r_valid_percent;
+    int b_valid_percent;
+    int interleave_percent;
+
+    // injected errors: next read (on one beat) and next write, SLVERR or DECERR
+    logic [1:0] read_error_resp;
+    logic [1:0] write_error_resp;
+    int last_read_error_id;
+    int last_write_error_id;
+
+    function new(rhn_env parent);
+      super.new(parent);
+      slice_id = parent.slice_id;
+      out = '0;
+      last_in = '0;
+      last_out = '0;
+      reading = -1;
+      last_read_id = -1;
+      ar_ready_percent = 100;
+      aw_ready_percent = 100;
+      w_ready_percent = 100;
+      r_valid_percent = 100;
+      b_valid_percent = 100;
+      interleave_percent = 0;
+      read_error_resp = AxiSlvErr;
+      write_error_resp = AxiSlvErr;
+      last_read_error_id = -1;
+      last_write_error_id = -1;
+      if (axi_backpressure) random_backpressure();
+    endfunction
+
+    function void random_backpressure();
+      ar_ready_percent = env.rng.range(30, 100);
+      aw_ready_percent = env.rng.range(30, 100);
+      w_ready_percent = env.rng.range(30, 100);
+      r_valid_percent = env.rng.range(40, 100);
+      b_valid_percent = env.rng.range(30, 100);
+      interleave_percent = env.rng.range(0, 60);
+    endfunction
+
+    function bit read_outstanding(axi_id_t id);
+      foreach (reads[i]) if (reads[i].id == id) return 1;
+      return 0;
+    endfunction
+
+    function bit write_outstanding(axi_id_t id);
+      foreach (writes[i]) if (writes[i].id == id) return 1;
+      return 0;
+    endfunction
+
+    function int data_waiting();
+      foreach (writes[i]) if (writes[i].beats < 2) return i;
+      return -1;
+    endfunction
+
+    function void check_burst(string channel, pa_t addr, logic [7:0] len, logic [2:0] size, logic [1:0] burst);
+      if (len != 8'd1 || size != 3'd5 || burst != 2'b01)
+        env.fail($sformatf("AXI %s len %0d size %0d burst %0d, expected 1, 5 and INCR", channel, len, size, burst));
+      if (addr[5:0] != 0) env.fail($sformatf("AXI %s address %h not line aligned", channel, addr));
+      if (int'(addr[8:6]) != slice_id) env.fail($sformatf("AXI %s address %h of another slice", channel, addr));
+    endfunction
+
+    // valid held until ready and payload stable while it waits; last_in was sampled while last_out was driven
+    function void check_handshakes(axi_manager_t in);
+      if (last_in.arvalid && !last_out.arready) begin
+        if (!in.arvalid) env.fail("AXI ARVALID dropped before ARREADY");
+        else if (in.arid != last_in.arid || in.araddr != last_in.araddr || in.arlen != last_in.arlen ||
+                 in.arsize != last_in.arsize || in.arburst != last_in.arburst)
+          env.fail("AXI AR payload changed while ARVALID waited");
+      end
+      if (last_in.awvalid && !last_out.awready) begin
+        if (!in.awvalid) env.fail("AXI AWVALID dropped before AWREADY");
+        else if (in.awid != last_in.awid || in.awaddr != last_in.awaddr || in.awlen != last_in.awlen ||
+                 in.awsize != last_in.awsize || in.awburst != last_in.awburst)
+          env.fail("AXI AW payload changed while AWVALID waited");
+      end
+      if (last_in.wvalid && !last_out.wready) begin
+        if (!in.wvalid) env.fail("AXI WVALID dropped before WREADY");
+        else if (in.wdata != last_in.wdata || in.wstrb != last_in.wstrb || in.wlast != last_in.wlast)
+          env.fail("AXI W payload changed while WVALID waited");
+      end
+    endfunction
+
+    // one clock edge: every handshake of the cycle, in the order the slice may depend on
+    function bit sample(axi_manager_t in);
+      bit moved = 0;
+      read_issued = 0;
+      check_handshakes(in);
+
+      // read address
+      if (in.arvalid && out.arready) begin
+        axi_read_t read;
+        check_burst("AR", in.araddr, in.arlen, in.arsize, in.arburst);
+        if (int'(in.arid) >= MaxEntries) env.fail($sformatf("AXI ARID %0d is no entry index", in.arid));
+        if (read_outstanding(in.arid)) env.fail($sformatf("AXI ARID %0d reused while outstanding", in.arid));
+        read.id = in.arid;
+        read.la = longint'(in.araddr >> 6);
+        read.due = env.cycle + env.rng.range(latency_min, latency_max);
+        read.beats_sent = 0;
+        read.error_beat = -1;
+        read.error_resp = AxiOkay;
+        if (fail_reads > 0) begin
+          fail_reads--;
+          read.error_beat = env.rng.range(0, 1);
+          read.error_resp = read_error_resp;
+          last_read_error_id = int'(in.arid);
+        end
+        reads.push_back(read);
+        last_read_id = int'(in.arid);
+        read_issued = 1;
+        rhn_dpi_sn_req(env.sub_nid, env.home_nid, int'(in.arid), int'(SnReqReadNoSnp), read.la, 0, env.home_nid, 0, 0,
+                       0);
+        moved = 1;
+      end
+
+      // write address; its data is taken only after it
+      if (in.awvalid && out.awready) begin
+        axi_write_t write;
+        check_burst("AW", in.awaddr, in.awlen, in.awsize, in.awburst);
+        if (int'(in.awid) >= AxiWriteSlots) env.fail($sformatf("AXI AWID %0d is no write slot", in.awid));
+        if (write_outstanding(in.awid)) env.fail($sformatf("AXI AWID %0d reused while outstanding", in.awid));
+        write = '{default: '0};
+        write.id = in.awid;
+        write.la = longint'(in.awaddr >> 6);
+        writes.push_back(write);
+        rhn_dpi_sn_req(env.sub_nid, env.home_nid, 128 + int'(in.awid), int'(SnReqWriteNoSnpPtl), write.la, 0, 0, 0, 0,
+                       0);
+        moved = 1;
+      end
+
+      // write data
+      if (in.wvalid && out.wready) begin
+        int index = data_waiting();
+        if (index < 0) begin
+          env.fail("AXI W beat with no write address waiting for data");
+        end else begin
+          int beat = writes[index].beats;
+          if (in.wlast != (beat == 1)) env.fail($sformatf("AXI WLAST %0d on beat %0d", in.wlast, beat));
+          writes[index].value[256*beat+:256] = in.wdata;
+          writes[index].mask[32*beat+:32] = in.wstrb;
+          writes[index].beats++;
+          rhn_dpi_sn_dat(1, env.sub_nid, env.home_nid, 128 + int'(writes[index].id), int'(SnDatWriteData), 0, beat,
+                         int'(in.wstrb), in.wdata);
+          if (writes[index].beats == 2) begin
+            writes[index].due = env.cycle + env.rng.range(latency_min, latency_max) + write_delay(writes[index].la);
+            if (fail_writes > 0) begin
+              fail_writes--;
+              writes[index].resp = write_error_resp;
+              last_write_error_id = int'(writes[index].id);
+            end
+          end
+        end
+        moved = 1;
+      end
+
+      // write response
+      if (out.bvalid && in.bready) begin
+        foreach (writes[i])
+          if (writes[i].id == out.bid && writes[i].applied) begin
+            rhn_dpi_sn_rsp(env.home_nid, env.sub_nid, 128 + int'(out.bid), int'(SnRspComp),
+                           out.bresp == AxiOkay ? int'(RespErrOk) : int'(RespErrNderr));
+            writes.delete(i);
+            writes_done++;
+            break;
+          end
+        moved = 1;
+      end
+
+      // read data
+      if (out.rvalid && in.rready) begin
+        foreach (reads[i])
+          if (reads[i].id == out.rid) begin
+            int beat = reads[i].beats_sent;
+            rhn_dpi_sn_dat(0, env.home_nid, env.sub_nid, int'(out.rid), int'(SnDatCompData),
+                           out.rresp == AxiOkay ? int'(RespErrOk) : int'(RespErrDerr), beat, -1, out.rdata);
+            reads[i].beats_sent++;
+            if (reads[i].beats_sent == 2) begin
+              reads.delete(i);
+              reads_done++;
+              reading = -1;
+            end
+            break;
+          end
+        moved = 1;
+      end
+
+      last_in = in;
+      last_out = out;
+      return moved;
+    endfunction
+
+    // drives the next cycle; a valid that was not taken stays as it was
+    function void drive(axi_manager_t in);
+      bit r_taken = out.rvalid && in.rready;
+      bit b_taken = out.bvalid && in.bready;
+      out.arready = env.rng.chance(ar_ready_percent);
+      out.awready = env.rng.chance(aw_ready_percent);
+      out.wready = data_waiting() >= 0 && env.rng.chance(w_ready_percent);
+
+      // a write takes effect when its response is first offered, in any order across IDs
+      if (!out.bvalid || b_taken) begin
+        int ready[$];
+        out.bvalid = 0;
+        foreach (writes[i]) if (writes[i].beats == 2 && env.cycle >= writes[i].due) ready.push_back(i);
+        if (ready.size() > 0 && env.rng.chance(b_valid_percent)) begin
+          int index = ready[env.rng.range(0, ready.size() - 1)];
+          line_data_t value = read_line(writes[index].la);
+          for (int i = 0; i < 64; i++) if (writes[index].mask[i]) value[8*i+:8] = writes[index].value[8*i+:8];
+          mem[writes[index].la] = value;
+          writes[index].applied = 1;
+          out.bvalid = 1;
+          out.bid = writes[index].id;
+          out.bresp = writes[index].resp;
+        end
+      end
+
+      // read beats in order within an ID, interleaved across IDs
+      if (!out.rvalid || r_taken) begin
+        int ready[$];
+        int index = -1;
+        out.rvalid = 0;
+        foreach (reads[i]) if (env.cycle >= reads[i].due) ready.push_back(i);
+        if (reading >= 0 && !env.rng.chance(interleave_percent))
+          foreach (reads[i]) if (int'(reads[i].id) == reading && env.cycle >= reads[i].due) index = i;
+        if (index < 0 && ready.size() > 0) index = ready[env.rng.range(0, ready.size() - 1)];
+        if (index >= 0 && env.rng.chance(r_valid_percent)) begin
+          int beat = reads[index].beats_sent;
+          if (beat == 0) reads[index].value = read_line(reads[index].la);
+          reading = int'(reads[index].id);
+          out.rvalid = 1;
+          out.rid = reads[index].id;
+          out.rdata = reads[index].value[256*beat+:256];
+          out.rlast = beat == 1;
+          out.rresp = beat == reads[index].error_beat ? reads[index].error_resp : AxiOkay;
+        end
+      end
+    endfunction
+
+    virtual function bit idle();
+      return reads.size() == 0 && writes.size() == 0;
+    endfunction
+  endclass
