@@ -66,7 +66,8 @@ $(BIN): $(TB_SOURCES) $(TB_INCLUDES) $(MODEL_SOURCES) $(wildcard rtl/*.sv rtl/*.
 	  -f $(MODELS_F) -f $(RTL_F) $(TB_SOURCES) $(MODEL_DIR)/rhn_model.c $(MODEL_DIR)/rhn_dpi.c \
 	  > $(BUILD)/build.log 2>&1 || { tail -40 $(BUILD)/build.log; exit 1; }
 
-# TEST=all runs every test of the variant at SEED and the random tests on the fixed seeds as well
+# TEST=all runs every test of the variant at SEED and the random tests on the fixed seeds as well, JOBS at a
+# time, and reports them in the order of the list
 run: build
 	@mkdir -p $(BUILD)/logs
 	@if [ ! -f $(KNOWN_FAILING) ]; then echo "tb: $(KNOWN_FAILING) missing"; exit 1; fi
@@ -80,13 +81,14 @@ run: build
 	    *) echo "tb: test $(TEST) is not in the $(VARIANT) suite (see dv/tb/tb.mk)"; exit 1;; esac; \
 	  runs="$(TEST):$(SEED)"; \
 	fi; \
+	printf '%s\n' $$runs | xargs -P $(JOBS) -n 1 sh -c \
+	  'timeout $(TEST_TIMEOUT) $(BIN) +TEST=$${1%%:*} +SEED=$${1#*:} > $(BUILD)/logs/$${1%%:*}.$${1#*:}.log 2>&1' run; \
 	failed=0; \
 	for r in $$runs; do \
 	  t=$${r%%:*}; s=$${r#*:}; \
 	  log=$(BUILD)/logs/$$t.$$s.log; \
 	  reason=$$(awk -v t=$$t -v v=$$t:$(VARIANT) '$$1 == t || $$1 == v { $$1 = ""; sub(/^ +/, ""); print; exit }' \
 	    $(KNOWN_FAILING)); \
-	  timeout $(TEST_TIMEOUT) $(BIN) +TEST=$$t +SEED=$$s > $$log 2>&1; \
 	  if grep -q "^TEST $$t SEED $$s PASSED" $$log; then \
 	    if [ -n "$$reason" ]; then echo "XPASS $$t seed $$s"; else echo "PASS $$t seed $$s"; fi; \
 	  elif [ -n "$$reason" ]; then echo "KNOWN FAIL $$t seed $$s ($$reason)"; \

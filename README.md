@@ -44,17 +44,21 @@ reconfiguration of snoop domains and filter ways. Two variants exist: `dmt` with
 
 ## Use
 
-The test command, also run by continuous integration:
+The test commands, also run by continuous integration (`.ci/run`):
 
 ```
-make lint test elab mutants
+make lint test elab mutants VARIANT=dmt JOBS=$(nproc)
+make test VARIANT=axi JOBS=$(nproc)
 ```
+
+`make lint` and `make elab` cover both tops in one run. `make test` builds the top-level testbench for the
+variant given and runs its tests `JOBS` at a time.
 
 | command | does |
 |---|---|
 | make lint | Verilator -Wall and slang on each shipped build |
-| make test VARIANT=dmt SEED=7 | unit testbenches and every top-level test |
-| make test VARIANT=dmt TEST=name | one top-level test |
+| make test VARIANT=dmt SEED=7 | unit testbenches and every top-level test of the dmt variant |
+| make test VARIANT=axi TEST=name | one top-level test against `rhn_top_axi` and its AXI4 memory model |
 | make elab | Yosys reads the whole design: no latch, loop, undriven or multiply driven net |
 | make mutants | planted faults of the drawn shares, each on a copy of the tree |
 | make formal | SymbiYosys proofs at reduced sizes, then the same properties as SVA under Verilator |
