@@ -49,7 +49,8 @@ for every channel and behavioural models of everything outside the slice.
    * - APB driver
      - Register reads and writes. Requests are held off the link for three
        cycles around every write that changes a snapshot field, so that each
-       request sees one configuration.
+       request sees one configuration, except in
+       config_toggle_under_traffic.
 
 Memory starts with contents derived from the seed. The random tests warm the
 caches with 2,000 cycles of traffic before they start measuring, because the
@@ -67,6 +68,9 @@ a credit in hand, eight or more cycles later, without a RetryAck for it. A
 response to the request before then also shows that it was accepted, and so
 does a forwarding snoop or a DMT read that names it. An earlier request to the
 line that is not yet known to be accepted is then expected to be retried. The
+model copies the requester's DCT and DMT enables and the way-enable mask
+into the transaction when its credit comes back, and a register write is
+given to the model just after the edge that ends its access cycle. The
 model then predicts, from
 the grant table and the snoop responses the caches give, every snoop, memory
 request, response and data beat of each transaction, with its opcode, target,
@@ -340,3 +344,102 @@ Tests
      - Random traffic on 256 lines crowded into 16 sets, so that most misses
        take a victim, seeds 1 to 3.
      - victims under load
+   * - hazard_back_to_back
+     - Sixteen clusters send ReadUnique, ReadShared or ReadClean to one line
+       in consecutive cycles. Pairs and triples of requests to one line are
+       then offset by 0 to 39 cycles with a short memory latency, so that a
+       later request reaches the line CAM in every cycle of the earlier
+       one's life, and a WriteBackFull is followed by two reads. The final
+       states show that the requests were served one at a time in arrival
+       order.
+     - same-line insertion in consecutive cycles, tail retiring at the
+       compare
+   * - random_few_lines
+     - Random traffic from all 20 requesters on four lines with backpressure,
+       random snoop answers and DCT and DMT changes.
+     - hazard chains under load
+   * - victim_insert_same_cycle
+     - A request to the candidate victim line (ReadShared from another
+       cluster, or MakeReadUnique from the holder) offered from 2 cycles
+       before to 19 cycles after the allocating miss of a full set. The
+       testbench follows the victim pointer of each bank from the states the
+       rounds leave. At least one round must land ahead of the victim check
+       and one behind it.
+     - victim check against the insertion of its own cycle
+   * - alloc_same_way_back_to_back
+     - Two or three allocating misses to one set in consecutive cycles with
+       0 to 15 ways valid. A ReadUnique of every new line must then snoop its
+       reader.
+     - two allocations to one set in consecutive cycles
+   * - saturation_small_filter
+     - All requesters on 192 lines of four sets, one per bank, with up to 8
+       requests each, so the tracker stays full and nearly every allocating
+       miss takes a victim. Every window of 1,000 cycles must complete
+       requests and take victims, at least 200 victim BIs must occur in
+       12,000 cycles, and the traffic must drain.
+     - victim reserve under retry pressure
+   * - victim_burst
+     - Eight full sets, two per bank. Eight allocating misses at once with
+       the snoop responses of their victim BIs held for 300 cycles, twice,
+       then sixteen at once without the hold.
+     - victims in consecutive cycles, replay on an empty reserve
+   * - retry_fairness
+     - 400 reads from all 20 requesters with slow memory. A monitor on TXRSP
+       lane 1 records every RetryAck and PCrdGrant. From a requester's
+       RetryAck until its next PCrdGrant, no other requester of its class may
+       receive two PCrdGrants. At least 20 RetryAcks per class and 20 grants
+       inside such waits are required.
+     - fairness per class
+   * - quiesce_grant_resend
+     - Saturation with every requester holding back its resends. Quiesce is
+       set once grants flow. No PCrdGrant may follow, ``RHN_STATUS`` must
+       show GRANT_PENDING and not IDLE after the live entries drain, and
+       QUIESCED must stay clear. The held resends are then accepted under
+       quiesce, and IDLE, QUIESCED and ``irq_o`` must follow.
+     - grant before quiesce, resend under quiesce
+   * - reset_mid_traffic
+     - Reset while the tracker is full and a domain exit walk runs, every
+       output low during reset, an APB write to ``RHN_DCT_EN`` and an RXREQ
+       flit without credit in the first cycle after reset. The write must
+       hold, the other registers must read their reset values, the flit must
+       get no response, and saturating traffic must run and drain afterwards.
+     - reset under saturation and during a walk, first-cycle write
+   * - exit_victim_bi
+     - Exit of cluster 5, which holds way 1 of a full set near the end of
+       the walk. A miss in that set makes a victim BI to cluster 5 during the
+       walk, and cluster 5 holds back its answer to that BI for 6,000
+       cycles while answering every other snoop. ``RHN_DOMAIN_STATUS`` bit 5
+       must stay set until the answer is released and then clear.
+     - exit waiting for a victim BI
+   * - config_toggle_under_traffic
+     - 400 writes to ``RHN_DCT_EN`` and ``RHN_DMT_EN`` under random traffic
+       with no request held back. The model takes each request's enables
+       from the configuration in force in the cycle its RXREQ credit comes
+       back, which is the cycle of acceptance, with a write effective from
+       the cycle after its access cycle. At least 10 requests must be
+       accepted in the access cycle of a write and 10 in the cycle after.
+     - snapshot at the write boundary
+   * - throughput_saturation
+     - The throughput load with ``RHN_STATUS``.LIVE polled during the
+       measurement. At least 0.45 line transactions a cycle with RetryAcks
+       present, and the mean tracker occupancy reported.
+     - occupancy at saturation
+   * - walk_changes
+     - A way disable written while the exit of cluster 3 drains behind a
+       900-cycle read joins that walk, and an exit of cluster 4 written
+       while the walk reads sets is queued. A write that would disable all
+       16 ways is refused with PSLVERR. ``RHN_IRQ_STATUS``.RECONF_DONE and
+       ``irq_o`` are checked after each walk and cleared, and
+       ``RHN_ERR_INFO`` reads 0 with the log empty.
+     - walk change merged and queued, refused way disable, interrupt status
+   * - errors_same_cycle
+     - A CompAck and a CopyBackWrData for free entries in one cycle, three
+       times. OVERFLOW must be set and the log must hold the code, node,
+       TxnID and entry of one of the two errors, never a mix.
+     - two errors in one cycle
+   * - mem_order_waiters
+     - A WriteBackFull whose memory write is held 1,500 cycles, followed on
+       the same line by WriteNoSnpFull, WriteNoSnpPtl, ReadNoSnp, ReadOnce
+       and ReadShared, with DMT on and off. The reads must wait for the
+       write and return the latest data.
+     - several accesses waiting on one line

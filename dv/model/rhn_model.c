@@ -1209,6 +1209,33 @@ void rhn_model_rxreq(const rhn_req_t *req) {
   if (t->confirmed && line_head(t->ln) == t) activate(t);
 }
 
+static int undo_activation(txn_t *t);
+
+/* the enables and the way mask are copied when the request leaves the buffer; a resend may already have been
+   planned from the values at its arrival */
+static void take_snapshot(txn_t *t) {
+  int dct = (int)((csr.dct_en >> t->src) & 1u);
+  int dmt = (int)((csr.dmt_en >> t->src) & 1u);
+  uint32_t way_enable = way_enable_now();
+  if (dct == t->dct && dmt == t->dmt && way_enable == t->way_enable) return;
+  if (t->retired || t->retried || t->must_retry) {
+    t->dct = dct;
+    t->dmt = dmt;
+    t->way_enable = way_enable;
+    return;
+  }
+  if (t->activated && !undo_activation(t)) {
+    fail("%s changed its configuration after it had started", txn_name(t));
+    return;
+  }
+  t->dct = dct;
+  t->dmt = dmt;
+  t->way_enable = way_enable;
+  if (t->activated) return;
+  if (!t->in_unactivated) unact_append(t);
+  if (t->confirmed && line_head(t->ln) == t) activate(t);
+}
+
 /* the slice returned an RXREQ credit, so the oldest request still in its buffer has left it */
 void rhn_model_rxreq_popped(uint64_t cycle) {
   txn_t *t = pop_head;
@@ -1220,6 +1247,7 @@ void rhn_model_rxreq_popped(uint64_t cycle) {
   pop_head = t->pnext;
   if (!pop_head) pop_tail = NULL;
   t->popped_at = cycle;
+  take_snapshot(t);
   cls = is_cluster(t->src) ? 0 : 1;
   t->fifo_waiting = fifo_len[cls] > 0;
   t->class_grants_seen = class_grants[cls];

@@ -778,7 +778,10 @@ module rhn_tb;
                                           "domain_exit_under_load", "reset", "exit_victim",
                                           "mru_loses_copy_to_back_invalidation", "victim_bi_with_waiting_request",
                                           "victim_token_deadlock", "writeback_snoop_crossing",
-                                          "reset_link_credits"});
+                                          "reset_link_credits", "random_few_lines", "victim_insert_same_cycle",
+                                          "saturation_small_filter", "reset_mid_traffic", "throughput_saturation",
+                                          "config_toggle_under_traffic", "victim_burst",
+                                          "alloc_same_way_back_to_back"});
     rhn_dpi_init(int'(NumSets), int'(NumEntries), int'(HomeNodeId), int'(SliceId), int'(SubordinateNodeId),
                  int'(seed), exact_victims, trace_level);
     watchdog_limit = 20000;

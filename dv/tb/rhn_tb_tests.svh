@@ -1365,6 +1365,8 @@ task automatic test_reset_link_credits();
   request_wait(1, ReqReadShared, line_of(850));
 endtask
 
+`include "rhn_tb_tests_review.svh"
+
 task automatic run_test();
   case (test_name)
     "smoke": test_smoke();
@@ -1409,6 +1411,21 @@ task automatic run_test();
     "victim_token_deadlock": test_victim_token_deadlock();
     "idle_with_mem_writes": test_idle_with_mem_writes();
     "reset_link_credits": test_reset_link_credits();
+    "hazard_back_to_back": test_hazard_back_to_back();
+    "random_few_lines": test_random_few_lines();
+    "victim_insert_same_cycle": test_victim_insert_same_cycle();
+    "saturation_small_filter": test_saturation_small_filter();
+    "retry_fairness": test_retry_fairness();
+    "quiesce_grant_resend": test_quiesce_grant_resend();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "exit_victim_bi": test_exit_victim_bi();
+    "throughput_saturation": test_throughput_saturation();
+    "config_toggle_under_traffic": test_config_toggle_under_traffic();
+    "walk_changes": test_walk_changes();
+    "errors_same_cycle": test_errors_same_cycle();
+    "victim_burst": test_victim_burst();
+    "mem_order_waiters": test_mem_order_waiters();
+    "alloc_same_way_back_to_back": test_alloc_same_way_back_to_back();
     default: begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();

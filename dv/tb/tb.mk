@@ -18,6 +18,9 @@ TESTS := smoke read_home read_sep read_dmt read_dmt_sep forward snoop_data make_
          evict_retried_then_read_shared victim_bi_with_waiting_request exit_with_read_unique_in_flight \
          mem_write_txnid_reuse ordered_read_snoop victim_token_deadlock idle_with_mem_writes reset_link_credits \
          throughput domain_exit_under_load \
+         hazard_back_to_back random_few_lines victim_insert_same_cycle saturation_small_filter retry_fairness \
+         quiesce_grant_resend reset_mid_traffic exit_victim_bi throughput_saturation config_toggle_under_traffic \
+         walk_changes errors_same_cycle victim_burst mem_order_waiters alloc_same_way_back_to_back \
          random random_small
 RANDOM_TESTS := random random_small
 RANDOM_SEEDS := 1 2 3
