@@ -19,14 +19,27 @@ declare -A FILES=(
   [flow]="rtl/rhn_flow.sv rtl/rhn_flow_decide.sv rtl/rhn_flow_dir.sv rtl/rhn_flow_engine.sv rtl/rhn_flow_events.sv rtl/rhn_flow_jobs.sv rtl/rhn_flow_outcome.sv rtl/rhn_flow_queue.sv rtl/rhn_flow_retire.sv"
   [snoop]="rtl/rhn_snoop.sv"
   [dbuf]="rtl/rhn_dbuf.sv"
-  [mem]="rtl/rhn_mem_order.sv rtl/rhn_mem_dmt.sv rtl/rhn_mem_axi.sv"
+  [mem]="rtl/rhn_mem_order.sv rtl/rhn_mem_wdata.sv rtl/rhn_mem_dmt.sv rtl/rhn_mem_axi.sv"
   [cfg]="rtl/rhn_cfg.sv rtl/rhn_cfg_regs.sv rtl/rhn_cfg_walker.sv"
 )
 
-# catching test of each unit whose own tests pass
+# catching test of each unit whose own tests pass, and of files that need another test
 declare -A TESTS=(
   [hazard]="make unit UNIT=hazard SEED=1"
   [sf]="make unit UNIT=sf SEED=1"
+  [ingress]="make top VARIANT=dmt TEST=random SEED=1"
+  [flow]="make top VARIANT=dmt TEST=random SEED=1"
+  [snoop]="make top VARIANT=dmt TEST=random SEED=1"
+  [dbuf]="make top VARIANT=dmt TEST=random SEED=1"
+  [mem]="make top VARIANT=dmt TEST=random SEED=1"
+  [cfg]="make top VARIANT=dmt TEST=random SEED=1"
+)
+declare -A FILE_TESTS=(
+  [rtl/rhn_ingress_retry.sv]="make top VARIANT=dmt TEST=retry SEED=1"
+  [rtl/rhn_ingress_retry_queue.sv]="make top VARIANT=dmt TEST=retry SEED=1"
+  [rtl/rhn_mem_axi.sv]="make top VARIANT=axi TEST=random SEED=1"
+  [rtl/rhn_cfg_regs.sv]="make top VARIANT=dmt TEST=errors SEED=1"
+  [rtl/rhn_cfg_walker.sv]="make top VARIANT=dmt TEST=way_disable SEED=1"
 )
 
 HEADER='# Deliberate test bugs: each row is one fault applied by mutants/run.sh to a copy of rtl/ and dv/
@@ -240,10 +253,23 @@ scan() {
   ' "$@"
 }
 
+# The runner finds a line by its text, so a line whose text occurs twice in its file is left out.
+applicable() {
+  scan "$@" | awk -F'\t' '
+    FNR == 1 && FILENAME != "-" { file = FILENAME }
+    FILENAME != "-" {
+      text = $0; sub(/\/\/.*/, "", text); sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
+      count[file "\t" text]++
+      next
+    }
+    count[$1 "\t" $5] == 1
+  ' "$@" -
+}
+
 if [[ ${1:-} == --list ]]; then
   for unit in "${UNITS[@]}"; do
     # shellcheck disable=SC2086
-    scan ${FILES[$unit]} | sed "s/^/$unit\t/"
+    applicable ${FILES[$unit]} | sed "s/^/$unit\t/"
   done
   exit 0
 fi
@@ -267,7 +293,7 @@ trap 'rm -rf "$work"' EXIT
 : > "$work/counts"
 for unit in "${UNITS[@]}"; do
   # shellcheck disable=SC2086
-  scan ${FILES[$unit]} > "$work/$unit.ops"
+  applicable ${FILES[$unit]} > "$work/$unit.ops"
   lines=$(cut -f1,2 "$work/$unit.ops" | sort -u | wc -l)
   drawn=$(rows | awk -F'\t' -v u="$unit" '$2 == u' | wc -l)
   echo "$unit $lines $drawn" >> "$work/counts"
@@ -354,7 +380,7 @@ for unit in "$@"; do
     chosen=$(shuf -n 1 --random-source=<(stream "$SEED:$unit:$pick") "$work/candidates")
     IFS=$'\t' read -r _ _ _ operator old new <<< "$chosen"
     printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$unit" "$file" "$line" "$old" "$new" \
-      "$operator" "$class" "${TESTS[$unit]}" >> "$TABLE"
+      "$operator" "$class" "${FILE_TESTS[$file]:-${TESTS[$unit]}}" >> "$TABLE"
     echo "m$(printf %02d "$next_id") $unit $file:$line $operator $class"
     next_id=$((next_id + 1))
   done < "$work/$unit.picked"
