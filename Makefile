@@ -96,9 +96,9 @@ formal:
 	  grep harness $(BUILD)/formal/sim_$$proof.out; \
 	done
 
-# planted faults, each on its own copy of the tree; fails on an unwaived survivor
+# planted faults on one schema build per testbench; fails on an unwaived survivor
 mutants:
-	@mutants/run.sh -b $(BUILD)/mutants
+	@mutants/run.sh -b $(BUILD)/mutants -j $(JOBS)
 
 # full-size synthesis with timing before placement, and layout at reduced sizes; outside CI
 synth:

@@ -1,21 +1,21 @@
 #!/usr/bin/env bash
-# usage: mutants/run.sh [-b build_dir] [-t seconds] [id...]
-#   runs every row of mutants/mutants.tsv, or the named ones, each on its own copy of the tree
+# usage: mutants/run.sh [-b build_dir] [-j jobs] [-t seconds] [id...]
+#   runs every row of mutants/mutants.tsv, or the named ones, on one mutant schema build per testbench
 set -uo pipefail
 cd "$(dirname "$0")/.."
-root=$(pwd)
 
 TABLE=mutants/mutants.tsv
 BUILD=build/mutants
-LIMIT=2400
+LIMIT=600
 WAIVERS_ALLOWED=2
-JOBS=2
+JOBS=${JOBS:-2}
 
-while getopts "b:t:" option; do
+while getopts "b:j:t:" option; do
   case $option in
     b) BUILD=$OPTARG ;;
+    j) JOBS=$OPTARG ;;
     t) LIMIT=$OPTARG ;;
-    *) echo "usage: $0 [-b build_dir] [-t seconds] [id...]" >&2; exit 2 ;;
+    *) echo "usage: $0 [-b build_dir] [-j jobs] [-t seconds] [id...]" >&2; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -23,114 +23,188 @@ shift $((OPTIND - 1))
 [[ -f $TABLE ]] || { echo "mutants: $TABLE missing" >&2; exit 1; }
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
+tree=$BUILD/schema
+FAILED='^(MODEL ERROR|TB ERROR)|FAIL|Assertion failed|%Error|%Fatal'
 results=$BUILD/results.tsv
+start=$(date +%s)
 
 rows() {
   grep -v '^#' "$TABLE" | tail -n +2 | awk -F'\t' -v want=" $* " 'want == "  " || index(want, " " $1 " ")'
 }
 
-# copy of the sources a test needs, never the working tree itself
-copy_tree() {
-  rm -rf "$1"
-  mkdir -p "$1"
-  rsync -a Makefile rtl dv "$1"/
+# testbench, seed and test of a row's make command
+parse() {
+  local command=$1
+  if [[ $command =~ ^make\ unit\ UNIT=([a-z_]+)\ SEED=([0-9]+)$ ]]; then
+    echo "unit_${BASH_REMATCH[1]} ${BASH_REMATCH[2]} unit_${BASH_REMATCH[1]}"
+  elif [[ $command =~ ^make\ top\ VARIANT=([a-z]+)\ TEST=([a-z_0-9]+)\ SEED=([0-9]+)$ ]]; then
+    echo "top_${BASH_REMATCH[1]} ${BASH_REMATCH[3]} ${BASH_REMATCH[2]}"
+  else
+    return 1
+  fi
 }
 
-# run a test command in a copy; prints the exit code
-run_test() {
-  local tree=$1 out=$2 log=$3 command=$4
-  (cd "$tree" && timeout --kill-after=30 "$LIMIT" bash -c "$command BUILD=$out JOBS=$JOBS") > "$log" 2>&1
-  echo $?
+# build of one testbench from the schema copy
+build_bench() {
+  local bench=$1 dir=$BUILD/$1
+  case $bench in
+    unit_*) make -C "$tree" --no-print-directory -f "dv/unit/${bench#unit_}/unit.mk" BUILD="$dir" JOBS="$JOBS" build ;;
+    top_*) make -C "$tree" --no-print-directory -f dv/tb/tb.mk VARIANT="${bench#top_}" BUILD="$dir" JOBS="$JOBS" build ;;
+  esac
 }
 
-build_failed() {
-  grep -qE '%Error: Exiting due to|%Error-[A-Z]+:|[^a-z]error: ' "$1"
+# one run of a testbench with its plusargs; prints PASS, KILLED, TIMEOUT or ERROR
+run_bench() {
+  local bench=$1 seed=$2 test=$3 log=$4
+  shift 4
+  local dir=$BUILD/$bench binaries=() pass binary pid waited verdict
+  case $bench in
+    unit_hazard) binaries=("$dir/tb_rhn_hazard"); pass='^PASS: rhn_hazard unit test'; test=all ;;
+    unit_sf) binaries=("$dir/small/Vtb_rhn_sf" "$dir/full/Vtb_rhn_sf"); pass='^PASS: rhn_sf unit test'; test=all ;;
+    top_*) binaries=("$dir/obj/Vrhn_tb"); pass="^TEST $test SEED $seed PASSED" ;;
+  esac
+  : > "$log"
+  for binary in "${binaries[@]}"; do
+    : > "$log.part"
+    (cd "$tree" && exec "$binary" +SEED="$seed" +TEST="$test" "$@") > "$log.part" 2>&1 &
+    pid=$!
+    waited=0
+    verdict=
+
+    # The testbench never forgives a failed check, so the run stops at the first one.
+    while kill -0 "$pid" 2> /dev/null; do
+      if grep -qE "$FAILED" "$log.part"; then
+        verdict=KILLED
+      elif ((waited >= LIMIT)); then
+        verdict=TIMEOUT
+      fi
+      if [[ -n $verdict ]]; then
+        kill "$pid" 2> /dev/null
+        break
+      fi
+      sleep 1
+      waited=$((waited + 1))
+    done
+    wait "$pid" 2> /dev/null
+    cat "$log.part" >> "$log"
+    rm -f "$log.part"
+    if [[ -z $verdict ]] && ! grep -q "$pass" "$log"; then
+      verdict=$(grep -qE "$FAILED" "$log" && echo KILLED || echo ERROR)
+    fi
+    if [[ -n $verdict ]]; then
+      echo "$verdict"
+      return
+    fi
+  done
+  echo PASS
+}
+
+# one job of the pool: base run or mutant
+job() {
+  local kind=$1 id=$2 bench=$3 seed=$4 test=$5 begin verdict seconds detail
+  begin=$(date +%s)
+  if [[ $kind == base ]]; then
+    verdict=$(run_bench "$bench" "$seed" "$test" "$BUILD/logs/base.$bench.$test.$seed.log")
+    detail=$BUILD/logs/base.$bench.$test.$seed.log
+  else
+    verdict=$(run_bench "$bench" "$seed" "$test" "$BUILD/logs/$id.log" +MUTANT="$id")
+    detail=$(grep -m1 -E "$FAILED" "$BUILD/logs/$id.log" | cut -c1-150)
+  fi
+  seconds=$(($(date +%s) - begin))
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$verdict" "$seconds" "$detail"
+}
+export -f run_bench job
+export BUILD tree LIMIT FAILED
+
+pool() {
+  xargs -P "$JOBS" -L 1 bash -c 'job "$@"' job
 }
 
 [[ -n $(rows "$@") ]] || { echo "mutants: no rows to run" >&2; exit 1; }
+mkdir -p "$BUILD/logs"
 
-# every catching test must pass unchanged first, or no kill means anything
-start=$(date +%s)
-while read -r command; do
-  name=$(echo "$command" | tr -c 'A-Za-z0-9=\n' '_')
-  copy_tree "$BUILD/base/$name/tree"
-  rc=$(run_test "$BUILD/base/$name/tree" "$BUILD/base/$name/out" "$BUILD/base/$name.log" "$command")
-  if [[ $rc != 0 ]]; then
-    echo "mutants: '$command' fails without a mutant (exit $rc), see $BUILD/base/$name.log" >&2
+# rows, each with its testbench
+: > "$BUILD/rows.tsv"
+while IFS=$'\t' read -r id unit file line old new operator class test status; do
+  if ! parsed=$(parse "$test"); then
+    echo "mutants: $id has a test the runner cannot run: $test" >&2
     exit 1
   fi
-  echo "base    pass  $command"
-done < <(rows "$@" | cut -f9 | sort -u)
+  read -r bench seed name <<< "$parsed"
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$bench" "$seed" "$name" "$status" >> "$BUILD/rows.tsv"
+done < <(rows "$@")
 
-printf 'id\tunit\tresult\tseconds\tdetail\n' > "$results"
+# schema copy of the tree, every row selectable by +MUTANT; unchanged files keep their time stamps
+mkdir -p "$tree"
+rsync -a --delete Makefile dv "$tree"/
+mutants/schema.py "$TABLE" rtl "$BUILD/rtl.new" $(cut -f1 "$BUILD/rows.tsv") > "$BUILD/schema.log"
+schema_rc=$?
+rsync -r --checksum --delete "$BUILD/rtl.new/" "$tree/rtl/"
+rm -rf "$BUILD/rtl.new"
+if [[ $schema_rc != 0 && $schema_rc != 3 ]]; then
+  cat "$BUILD/schema.log"
+  echo "mutants: schema copy failed" >&2
+  exit 1
+fi
+grep ' GONE ' "$BUILD/schema.log" | sed 's/^/line gone  /'
+
+# one build per testbench
+for bench in $(cut -f2 "$BUILD/rows.tsv" | sort -u); do
+  begin=$(date +%s)
+  if ! build_bench "$bench" > "$BUILD/logs/build.$bench.log" 2>&1; then
+    tail -20 "$BUILD/logs/build.$bench.log"
+    echo "mutants: schema build of $bench failed, which is no kill" >&2
+    exit 1
+  fi
+  echo "build   $bench  $(($(date +%s) - begin)) s"
+done
+
+# every named test must pass with no mutant selected
+failed=0
+while IFS=$'\t' read -r _ test verdict seconds log; do
+  echo "base    $test  $verdict  $seconds s"
+  [[ $verdict == PASS ]] || { echo "mutants: $test fails with no mutant selected, see $log" >&2; failed=1; }
+done < <(cut -f2-4 "$BUILD/rows.tsv" | sort -u | awk -F'\t' '{ print "base", "-", $1, $2, $3 }' | pool)
+((failed == 0)) || exit 1
+
+# mutants in parallel, gone rows reported without a run
+awk -F'\t' '{ print "mutant", $1, $2, $3, $4 }' "$BUILD/rows.tsv" |
+  grep -v -w -F -f <(awk '$2 == "GONE" { print $1 }' "$BUILD/schema.log"; echo '#none#') | pool > "$BUILD/runs.tsv"
+awk '$2 == "GONE" { printf "%s\t-\tGONE\t0\t%s\n", $1, $0 }' "$BUILD/schema.log" >> "$BUILD/runs.tsv"
+
+# table and verdict
 survivors=0
 waived=0
 broken=0
-
-while IFS=$'\t' read -r id unit file line old new operator class test status; do
-  begin=$(date +%s)
-  dir=$BUILD/$id
-  copy_tree "$dir/tree"
-  mkdir -p "$dir"
-
-  # locate the line by number, or by its text when the file has moved
-  target=$(awk -v n="$line" -v old="$old" '
-    function trim(s) { sub(/^[ \t]+/, "", s); sub(/[ \t]+$/, "", s); return s }
-    trim($0) == old { found[++count] = FNR }
-    END {
-      for (i = 1; i <= count; i++) if (found[i] == n) { print n; exit }
-      if (count == 1) print found[1]
-    }
-  ' "$dir/tree/$file")
-
-  if [[ -z $target ]]; then
-    result=GONE
-    detail="line not found in $file"
-  else
-    awk -v n="$target" -v new="$new" '
-      FNR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new }
-      { print }
-    ' "$root/$file" > "$dir/mutant.sv"
-    mv "$dir/mutant.sv" "$dir/tree/$file"
-    diff "$root/$file" "$dir/tree/$file" > "$dir/mutant.diff"
-    rc=$(run_test "$dir/tree" "$dir/out" "$dir/test.log" "$test")
-    detail=$(grep -m1 -E 'ERROR|FAIL|Assertion failed|%Error|%Fatal' "$dir/test.log" | cut -c1-160)
-    if [[ $rc == 0 ]]; then
-      result=SURVIVED
-      detail="test passed"
-    elif [[ $rc == 124 || $rc == 137 ]]; then
-      result=TIMEOUT
-      detail="no verdict in ${LIMIT} s"
-    elif build_failed "$dir/test.log"; then
-      result=NOBUILD
-    else
-      result=KILLED
-    fi
-  fi
-
-  seconds=$(($(date +%s) - begin))
-  case $result in
-    SURVIVED | TIMEOUT)
-      if [[ $status == equivalent:* ]]; then
+printf 'id\ttest\tresult\tseconds\tdetail\n' > "$results"
+printf '%-5s  %-26s %-20s %7s\n' id test result time
+while IFS=$'\t' read -r id bench seed name status; do
+  IFS=$'\t' read -r _ test verdict seconds detail < <(awk -F'\t' -v id="$id" '$1 == id' "$BUILD/runs.tsv")
+  case ${verdict:-ERROR} in
+    KILLED) result=KILLED ;;
+    PASS | TIMEOUT)
+      result=$([[ $verdict == PASS ]] && echo SURVIVED || echo TIMEOUT)
+      if [[ $verdict == PASS && $status == equivalent:* ]]; then
         result=$result/equivalent
-      elif [[ $status == waived:* ]]; then
-        waived=$((waived + 1))
+      elif [[ $verdict == PASS && $status == waived:* ]]; then
         result=$result/waived
-      else
+        waived=$((waived + 1))
+      elif [[ $verdict == PASS ]]; then
         survivors=$((survivors + 1))
+      else
+        broken=$((broken + 1))
       fi
       ;;
-    NOBUILD | GONE) broken=$((broken + 1)) ;;
+    *) result=${verdict:-ERROR}; broken=$((broken + 1)) ;;
   esac
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$result" "$seconds" "$detail" >> "$results"
-  printf '%-6s  %-7s %-16s %5s s  %s\n' "$id" "$unit" "$result" "$seconds" "$detail"
-  rm -rf "$dir/out"
-done < <(rows "$@")
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "${test:-$name}" "$result" "${seconds:-0}" "${detail:-}" >> "$results"
+  printf '%-5s  %-26s %-20s %5s s\n' "$id" "${test:-$name}" "$result" "${seconds:-0}"
+done < "$BUILD/rows.tsv"
 
-echo "mutants: $(($(date +%s) - start)) s, $survivors unwaived survivors, $waived waived, $broken to remove"
-echo "mutants: results in $results"
+echo "mutants: $(($(date +%s) - start)) s with $JOBS jobs, $survivors unwaived survivors, $waived waived, $broken not run to a verdict"
+echo "mutants: results in $results, logs in $BUILD/logs"
 if ((broken > 0)); then
-  echo "mutants: rows that do not build or whose line is gone must leave the table" >&2
+  echo "mutants: a row that timed out, crashed or whose line is gone fails the run" >&2
 fi
 if ((survivors > 0 || waived > WAIVERS_ALLOWED || broken > 0)); then
   exit 1
