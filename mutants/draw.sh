@@ -45,8 +45,8 @@ declare -A FILE_TESTS=(
 HEADER='# Deliberate test bugs: each row is one fault applied by mutants/run.sh to a copy of rtl/ and dv/
 # in the build folder, never to the working tree, and none of them is part of the design.
 # Rows are appended by mutants/draw.sh and never rewritten. A row leaves only when it does not build
-# or its line is gone. The status column is empty, or holds "equivalent:" and the proof, or "waived:"
-# and the reason.'
+# or its line is gone. The status column is empty, or holds "test:" and a further test written for
+# the row, or "equivalent:" and the proof, or "waived:" and the reason.'
 COLUMNS=$'id\tunit\tfile\tline\told\tnew\toperator\tclass\ttest\tstatus'
 
 # reproducible byte stream for shuf, as the coreutils manual suggests

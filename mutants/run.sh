@@ -99,16 +99,23 @@ run_bench() {
   echo PASS
 }
 
-# one job of the pool: base run or mutant
+# one job of the pool: base run, or a mutant on its test and then on the test its status names
 job() {
-  local kind=$1 id=$2 bench=$3 seed=$4 test=$5 begin verdict seconds detail
+  local kind=$1 id=$2 bench=$3 seed=$4 test=$5 further=${6:--} begin verdict seconds detail log
   begin=$(date +%s)
   if [[ $kind == base ]]; then
-    verdict=$(run_bench "$bench" "$seed" "$test" "$BUILD/logs/base.$bench.$test.$seed.log")
-    detail=$BUILD/logs/base.$bench.$test.$seed.log
+    log=$BUILD/logs/base.$bench.$test.$seed.log
+    verdict=$(run_bench "$bench" "$seed" "$test" "$log")
+    detail=$log
   else
-    verdict=$(run_bench "$bench" "$seed" "$test" "$BUILD/logs/$id.log" +MUTANT="$id")
-    detail=$(grep -m1 -E "$FAILED" "$BUILD/logs/$id.log" | cut -c1-150)
+    log=$BUILD/logs/$id.log
+    verdict=$(run_bench "$bench" "$seed" "$test" "$log" +MUTANT="$id")
+    if [[ $verdict == PASS && $further != - ]]; then
+      test=$test,$further
+      log=$BUILD/logs/$id.$further.log
+      verdict=$(run_bench "$bench" "$seed" "$further" "$log" +MUTANT="$id")
+    fi
+    detail=$(grep -m1 -E "$FAILED" "$log" | cut -c1-150)
   fi
   seconds=$(($(date +%s) - begin))
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$verdict" "$seconds" "$detail"
@@ -123,7 +130,7 @@ pool() {
 [[ -n $(rows "$@") ]] || { echo "mutants: no rows to run" >&2; exit 1; }
 mkdir -p "$BUILD/logs"
 
-# rows, each with its testbench
+# rows, each with its testbench; a status "test: command" names a further test on the same testbench
 : > "$BUILD/rows.tsv"
 while IFS=$'\t' read -r id unit file line old new operator class test status; do
   if ! parsed=$(parse "$test"); then
@@ -131,7 +138,15 @@ while IFS=$'\t' read -r id unit file line old new operator class test status; do
     exit 1
   fi
   read -r bench seed name <<< "$parsed"
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$bench" "$seed" "$name" "$status" >> "$BUILD/rows.tsv"
+  further=-
+  if [[ $status == test:* ]]; then
+    if ! parsed=$(parse "$(echo "${status#test:}" | sed 's/^ *//')") || [[ ${parsed%% *} != "$bench" ]]; then
+      echo "mutants: $id names a further test the runner cannot run on $bench: $status" >&2
+      exit 1
+    fi
+    read -r _ _ further <<< "$parsed"
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$bench" "$seed" "$name" "$status" "$further" >> "$BUILD/rows.tsv"
 done < <(rows "$@")
 
 # schema copy of the tree, every row selectable by +MUTANT; unchanged files keep their time stamps
@@ -164,11 +179,12 @@ failed=0
 while IFS=$'\t' read -r _ test verdict seconds log; do
   echo "base    $test  $verdict  $seconds s"
   [[ $verdict == PASS ]] || { echo "mutants: $test fails with no mutant selected, see $log" >&2; failed=1; }
-done < <(cut -f2-4 "$BUILD/rows.tsv" | sort -u | awk -F'\t' '{ print "base", "-", $1, $2, $3 }' | pool)
+done < <(awk -F'\t' '{ print $2, $3, $4; if ($6 != "-") print $2, $3, $6 }' "$BUILD/rows.tsv" | sort -u |
+  awk '{ print "base", "-", $1, $2, $3 }' | pool)
 ((failed == 0)) || exit 1
 
 # mutants in parallel, gone rows reported without a run
-awk -F'\t' '{ print "mutant", $1, $2, $3, $4 }' "$BUILD/rows.tsv" |
+awk -F'\t' '{ print "mutant", $1, $2, $3, $4, $6 }' "$BUILD/rows.tsv" |
   grep -v -w -F -f <(awk '$2 == "GONE" { print $1 }' "$BUILD/schema.log"; echo '#none#') | pool > "$BUILD/runs.tsv"
 awk '$2 == "GONE" { printf "%s\t-\tGONE\t0\t%s\n", $1, $0 }' "$BUILD/schema.log" >> "$BUILD/runs.tsv"
 
@@ -178,7 +194,7 @@ waived=0
 broken=0
 printf 'id\ttest\tresult\tseconds\tdetail\n' > "$results"
 printf '%-5s  %-26s %-20s %7s\n' id test result time
-while IFS=$'\t' read -r id bench seed name status; do
+while IFS=$'\t' read -r id bench seed name status further; do
   IFS=$'\t' read -r _ test verdict seconds detail < <(awk -F'\t' -v id="$id" '$1 == id' "$BUILD/runs.tsv")
   case ${verdict:-ERROR} in
     KILLED) result=KILLED ;;
