@@ -1365,6 +1365,8 @@ task automatic test_reset_link_credits();
   request_wait(1, ReqReadShared, line_of(850));
 endtask
 
+`include "rhn_tb_tests_mutants.svh"
+
 task automatic run_test();
   case (test_name)
     "smoke": test_smoke();
@@ -1409,6 +1411,7 @@ task automatic run_test();
     "victim_token_deadlock": test_victim_token_deadlock();
     "idle_with_mem_writes": test_idle_with_mem_writes();
     "reset_link_credits": test_reset_link_credits();
+    "register_reset_values": test_register_reset_values();
     default: begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();

@@ -17,13 +17,13 @@ TESTS := smoke read_home read_sep read_dmt read_dmt_sep forward snoop_data make_
          writeback_snoop_crossing forward_to_silently_evicted_owner dmt_read_then_snoop_before_data \
          evict_retried_then_read_shared victim_bi_with_waiting_request exit_with_read_unique_in_flight \
          mem_write_txnid_reuse ordered_read_snoop victim_token_deadlock idle_with_mem_writes reset_link_credits \
-         throughput domain_exit_under_load \
+         throughput domain_exit_under_load register_reset_values \
          random random_small
 RANDOM_TESTS := random random_small
 RANDOM_SEEDS := 1 2 3
 
 TB_SOURCES := $(TB_DIR)/rhn_tb_pkg.sv $(TB_DIR)/rhn_tb.sv
-TB_INCLUDES := $(TB_DIR)/rhn_tb_tests.svh
+TB_INCLUDES := $(TB_DIR)/rhn_tb_tests.svh $(TB_DIR)/rhn_tb_tests_mutants.svh
 MODEL_SOURCES := $(MODEL_DIR)/rhn_model.c $(MODEL_DIR)/rhn_dpi.c $(MODEL_DIR)/rhn_model.h
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
