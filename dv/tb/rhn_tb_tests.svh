@@ -1435,6 +1435,7 @@ task automatic test_reset_link_credits();
 endtask
 
 `include "rhn_tb_tests_review.svh"
+`include "rhn_tb_tests_mutants.svh"
 
 task automatic run_test();
   case (test_name)
@@ -1497,6 +1498,7 @@ task automatic run_test();
     "victim_burst": test_victim_burst();
     "mem_order_waiters": test_mem_order_waiters();
     "alloc_same_way_back_to_back": test_alloc_same_way_back_to_back();
+    "register_reset_values": test_register_reset_values();
     default: begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
