@@ -43,6 +43,11 @@ module rhn_hazard_fv
   vector_t live_q;
   short_line_t line_q[NumEntries];
   vector_t ahead_q[NumEntries];
+
+  // per entry the number of older entries at insertion and how many of them have retired since
+  typedef logic [$clog2(NumEntries+1)-1:0] count_t;
+  count_t ahead_count_q[NumEntries];
+  count_t passed_q[NumEntries];
   // history register of the formal build, where the concurrent form uses |=>
   // verilator lint_off UNUSEDSIGNAL
   logic probe_expect_q;
@@ -71,18 +76,23 @@ module rhn_hazard_fv
     if (!rst_ni) begin
       live_q <= '0;
       for (int unsigned i = 0; i < NumEntries; i++) begin
-        line_q[i]  <= '0;
+        line_q[i] <= '0;
         ahead_q[i] <= '0;
+        ahead_count_q[i] <= '0;
+        passed_q[i] <= '0;
       end
       probe_expect_q <= 1'b0;
     end else begin
       live_q <= (live_q | insert_sel) & ~retire_sel;
       for (int unsigned i = 0; i < NumEntries; i++) begin
         if (insert_sel[i]) begin
-          line_q[i]  <= ins_line_i;
+          line_q[i] <= ins_line_i;
           ahead_q[i] <= insert_same & ~retire_sel;
+          ahead_count_q[i] <= count_t'($countones(insert_same));
+          passed_q[i] <= count_t'((insert_same & retire_sel) != '0);
         end else begin
           ahead_q[i] <= ahead_q[i] & ~retire_sel;
+          passed_q[i] <= passed_q[i] + count_t'((ahead_q[i] & retire_sel) != '0);
         end
       end
       probe_expect_q <= probe_expect_d;
@@ -96,6 +106,10 @@ module rhn_hazard_fv
   logic head_early;
   logic head_late;
   logic head_outside;
+  vector_t bound_reached;
+  logic bound_late;
+  logic ahead_over;
+  logic passed_wrong;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -111,6 +125,23 @@ module rhn_hazard_fv
   assign head_early = (vector_t'(head) & ~ready) != '0;
   assign head_late = (ready & ~vector_t'(head)) != '0;
   assign head_outside = (head >> NumEntries) != '0;
+
+  // progress: an entry is head once as many retirements of older entries as it found at insertion
+  // have been seen, and it never found more than NumEntries - 1
+  always_comb begin
+    ahead_over   = 1'b0;
+    passed_wrong = 1'b0;
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      bound_reached[i] = live_q[i] && passed_q[i] == ahead_count_q[i];
+      if (live_q[i]) begin
+        ahead_over = ahead_over || 32'(ahead_count_q[i]) > NumEntries - 1;
+        passed_wrong = passed_wrong ||
+            32'(passed_q[i]) + $countones(ahead_q[i]) != 32'(ahead_count_q[i]);
+      end
+    end
+  end
+
+  assign bound_late = (bound_reached & ~vector_t'(head)) != '0;
 
   // Helper invariants tie the unit's rows to the reference, so that induction closes at a small
   // depth. Rows are compared only while live, because a free row keeps stale values.
@@ -187,11 +218,25 @@ module rhn_hazard_fv
       tail_rows : assert (!row_tail_wrong);
       pred_rows : assert (!row_pred_wrong);
       arrival_order : assert (!order_wrong);
+      head_within_bound : assert (!bound_late);
+      ahead_bounded : assert (!ahead_over);
+      passed_counts : assert (!passed_wrong);
     end
   end
 
   // reachability of the checked cases
   vector_t handover;
+  logic back_to_back;
+  logic [LineBits-1:0] last_line_q;
+  logic last_insert_q;
+
+  always_ff @(posedge clk_i) begin
+    last_insert_q <= rst_ni && ins_valid_i;
+    last_line_q <= ins_line_i;
+  end
+
+  // the second insertion compares against the first one's row, written a cycle earlier
+  assign back_to_back = ins_valid_i && last_insert_q && last_line_q == ins_line_i;
 
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
@@ -207,6 +252,8 @@ module rhn_hazard_fv
       head_tail_retires_in_compare_seen :
       cover (u_hazard.behind_retiring && u_hazard.retiring_head);
       probe_hit_seen : cover (probe_hit);
+      back_to_back_seen : cover (back_to_back && $countones(insert_same) >= 2);
+      bound_of_three_seen : cover (bound_reached[0] && ahead_count_q[0] == count_t'(3));
     end
   end
 `else
@@ -238,6 +285,10 @@ module rhn_hazard_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) !row_pred_wrong);
   arrival_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !order_wrong);
+  ahead_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ahead_over);
+  passed_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !passed_wrong);
 
   for (genvar i = 0; i < NumEntries; i++) begin : gen_entry
     head_waits_for_older :
@@ -246,6 +297,9 @@ module rhn_hazard_fv
     head_when_older_retired :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       live_q[i] && ahead_q[i] == '0 |-> head[i]);
+    head_within_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      live_q[i] && passed_q[i] == ahead_count_q[i] |-> head[i]);
   end
 `endif
 
