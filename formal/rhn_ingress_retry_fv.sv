@@ -157,6 +157,41 @@ module rhn_ingress_retry_fv
     end
   end
 
+  // grants to other requesters since a watched one joined its queue, split by class, and the rank
+  // it joined at
+  typedef logic [5:0] passed_t;
+
+  passed_t same_q[NumWatched];
+  passed_t other_q[NumWatched];
+  rank_t join_rank_q[NumWatched];
+  rank_t class_size[NumWatched];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned w = 0; w < NumWatched; w++) begin
+        same_q[w] <= '0;
+        other_q[w] <= '0;
+        join_rank_q[w] <= '0;
+      end
+    end else begin
+      for (int unsigned w = 0; w < NumWatched; w++) begin
+        if (!watched_waits[w] || watched_granted[w]) begin
+          same_q[w]  <= '0;
+          other_q[w] <= '0;
+        end else if (grant_valid && grant_io == requester_io[watched[w]]) begin
+          same_q[w] <= same_q[w] + passed_t'(1);
+        end else if (grant_valid) begin
+          other_q[w] <= other_q[w] + passed_t'(1);
+        end
+        if (retry_new && retry_requester_i == watched[w]) begin
+          join_rank_q[w] <= length_q[requester_io[watched[w]]];
+        end else if (watched_granted[w] && rejoin) begin
+          join_rank_q[w] <= length_q[requester_io[watched[w]]] - rank_t'(1);
+        end
+      end
+    end
+  end
+
   // checked conditions, read as flags by the formal build
   // verilator lint_off UNUSEDSIGNAL
   logic grant_not_oldest;
@@ -164,6 +199,8 @@ module rhn_ingress_retry_fv
   logic [NumWatched-1:0] second_grant;
   logic [NumWatched-1:0] class_skipped;
   logic [NumWatched-1:0] grant_withheld;
+  logic [NumWatched-1:0] bound_exceeded;
+  logic [NumWatched-1:0] passed_wrong;
   // verilator lint_on UNUSEDSIGNAL
 
   assign grant_not_oldest = grant_valid &&
@@ -184,6 +221,20 @@ module rhn_ingress_retry_fv
 
       grant_withheld[w] = watched_waits[w] && grant_enable_i && general_free_i > reserved &&
           !grant_valid;
+
+      // Every grant to another requester in a wait takes one freed general entry, so the bound
+      // on grants is also the bound on freed entries before the watched grant.
+      class_size[w] = requester_io[watched[w]] ? rank_t'(NumIo) : rank_t'(NumClusters);
+      bound_exceeded[w] = watched_waits[w] &&
+          (32'(same_q[w]) + 32'(other_q[w]) > 2 * 32'(join_rank_q[w]) + 1 ||
+           join_rank_q[w] >= class_size[w]);
+
+      // Other-class grants lead own-class grants by at most one, and only right after one of
+      // them. Own-class grants to others lower the watched rank one by one.
+      passed_wrong[w] = watched_waits[w] &&
+          (32'(other_q[w]) > 32'(same_q[w]) + 1 ||
+           (other_q[w] == same_q[w] + passed_t'(1) && last_io_q == requester_io[watched[w]]) ||
+           32'(same_q[w]) + 32'(rank_q[watched[w]]) != 32'(join_rank_q[w]));
     end
   end
 
@@ -349,6 +400,8 @@ module rhn_ingress_retry_fv
       ranks_consistent : assert (!rank_wrong);
       slots_hold_ranks : assert (!slot_wrong);
       granted_behind_watched : assert (order_wrong == '0);
+      grant_within_bound : assert (bound_exceeded == '0);
+      passed_counts : assert (passed_wrong == '0);
     end
   end
 
@@ -357,6 +410,8 @@ module rhn_ingress_retry_fv
     if (rst_ni) begin
       rival_granted_seen : cover (watched_waits[0] && granted_q[0] != '0 && watched_granted[0]);
       rejoin_seen : cover (watched_granted[0] && rejoin && length_q[0] > rank_t'(1));
+      full_bound_seen :
+      cover (watched_granted[0] && 32'(same_q[0]) + 32'(other_q[0]) == 2 * 32'(class_size[0]) - 1);
       io_waits_seen :
       cover (watched_waits[0] && requester_io[watched[0]] && grant_valid && !grant_io);
     end
@@ -401,6 +456,12 @@ module rhn_ingress_retry_fv
       watched_waits[w] && grant_enable_i && general_free_i > reserved |-> grant_valid);
     granted_behind_watched :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !order_wrong[w]);
+    grant_within_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      watched_waits[w] |-> 32'(same_q[w]) + 32'(other_q[w]) <= 2 * 32'(join_rank_q[w]) + 1 &&
+      join_rank_q[w] < class_size[w]);
+    passed_counts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !passed_wrong[w]);
   end
 `endif
 

@@ -36,6 +36,7 @@ module rhn_ingress_retry_fv_tb;
   int unsigned rejoins;
   int unsigned both_waiting;
   int unsigned rival_grants;
+  int unsigned longest_wait;
 
   // stimulus, changed on the falling edge, where a RetryAck never meets a grant as in ingress
   initial begin
@@ -47,6 +48,7 @@ module rhn_ingress_retry_fv_tb;
     rejoins = 0;
     both_waiting = 0;
     rival_grants = 0;
+    longest_wait = 0;
     rst_n = 1'b0;
     retry_valid = 1'b0;
     retry_requester = '0;
@@ -85,7 +87,8 @@ module rhn_ingress_retry_fv_tb;
     end
     $display("retry harness: seed %0d, %0d cycles, %0d rejoins, %0d both waiting, %0d rival grants",
              seed, Cycles, rejoins, both_waiting, rival_grants);
-    if (rejoins == 0 || both_waiting == 0 || rival_grants == 0) begin
+    $display("retry harness: longest wait %0d grants to others", longest_wait);
+    if (rejoins == 0 || both_waiting == 0 || rival_grants == 0 || longest_wait < 4) begin
       $fatal(1, "retry harness: stimulus missed its targets");
     end
     $finish;
@@ -103,6 +106,9 @@ module rhn_ingress_retry_fv_tb;
       for (int unsigned w = 0; w < NumRequesters; w++) begin
         if (u_fv.watched_waits[w] && u_fv.granted_q[w] != '0 && u_fv.watched_granted[w]) begin
           rival_grants <= rival_grants + 1;
+        end
+        if (u_fv.watched_granted[w] && u_fv.same_q[w] + u_fv.other_q[w] > longest_wait) begin
+          longest_wait = u_fv.same_q[w] + u_fv.other_q[w];
         end
       end
     end
