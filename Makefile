@@ -62,39 +62,52 @@ coverage:
 	@$(MAKE) --no-print-directory -f dv/cov/cov.mk VARIANT=$(VARIANT) SEED=$(SEED) \
 	  BUILD=$(BUILD)/cov JOBS=$(JOBS) run
 
-BUILD ?= build
-SEED ?= 1
-JOBS ?= 4
-VERILATOR ?= verilator
 SBY ?= sby
 
-# formal: every SymbiYosys proof must end in PASS, then each harness runs its concurrent
-# assertions under Verilator with random stimulus
-FORMAL_PROOFS := hazard credit snapshot pools fairness fifo
-FORMAL_SIMS := hazard:rhn_hazard_fv_tb credit:rhn_credit_fv_tb snapshot:rhn_ingress_snap_fv_tb \
-               pools:rhn_ingress_alloc_fv_tb fairness:rhn_ingress_retry_fv_tb fifo:rhn_fifo_fv_tb
+# formal: every SymbiYosys task must end in PASS, and each harness then runs its concurrent
+# assertions under Verilator with random stimulus; tasks run JOBS at a time
+# the longest task comes first, so that the others run beside it
+FORMAL_TASKS := fairness.medium hazard.prove hazard.cover credit.depth8 credit.depth2 \
+                credit.depth1 credit.cover_depth2 snapshot.prove snapshot.cover pools.prove \
+                pools.cover entries.prove entries.cover fairness.small fairness.cover \
+                fifo.depth4 fifo.depth3 fifo.depth1 fifo.cover
+FORMAL_SIMS := hazard.rhn_hazard_fv_tb credit.rhn_credit_fv_tb snapshot.rhn_ingress_snap_fv_tb \
+               pools.rhn_ingress_alloc_fv_tb entries.rhn_ingress_entries_fv_tb \
+               fairness.rhn_ingress_retry_fv_tb fifo.rhn_fifo_fv_tb
 
 formal:
-	@set -e; mkdir -p $(BUILD)/formal; for proof in $(FORMAL_PROOFS); do \
-	  echo "formal $$proof"; \
-	  if ! $(SBY) -f -j 2 --prefix $(BUILD)/formal/$$proof formal/$$proof.sby \
-	      > $(BUILD)/formal/$$proof.log 2>&1; then \
-	    grep -E 'DONE|failed assertion|unreached' $(BUILD)/formal/$$proof.log; \
-	    echo "formal: $$proof did not pass"; exit 1; \
-	  fi; \
-	  grep -E 'DONE' $(BUILD)/formal/$$proof.log | sed 's/^.*\[/  [/'; \
-	done
-	@set -e; for sim in $(FORMAL_SIMS); do \
-	  proof=$${sim%%:*}; top=$${sim##*:}; \
-	  echo "formal sim $$proof"; \
-	  mkdir -p $(BUILD)/formal/sim/$$proof; \
-	  $(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal \
-	    -f formal/$$proof.f --top-module $$top --Mdir $(BUILD)/formal/sim/$$proof -o $$top \
-	    > $(BUILD)/formal/sim_$$proof.log 2>&1 || { tail -20 $(BUILD)/formal/sim_$$proof.log; exit 1; }; \
-	  $(BUILD)/formal/sim/$$proof/$$top +SEED=$(SEED) > $(BUILD)/formal/sim_$$proof.out 2>&1 || \
-	    { tail -20 $(BUILD)/formal/sim_$$proof.out; exit 1; }; \
-	  grep harness $(BUILD)/formal/sim_$$proof.out; \
-	done
+	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal/sim
+	@start=$$(date +%s); status=0; $(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-task-,$(FORMAL_TASKS)) \
+	  $(addprefix formal-sim-,$(FORMAL_SIMS)) || status=1; \
+	echo "formal summary"; \
+	for task in $(FORMAL_TASKS); do \
+	  proof=$${task%%.*}; \
+	  formal/report.sh $(BUILD)/formal/$${proof}_$${task##*.} || status=1; \
+	done; \
+	for sim in $(FORMAL_SIMS); do \
+	  proof=$${sim%%.*}; \
+	  if grep -q 'harness:' $(BUILD)/formal/sim_$$proof.out 2>/dev/null; then \
+	    grep -h 'harness:' $(BUILD)/formal/sim_$$proof.out | sed 's/^/  /'; \
+	  else echo "  $$proof testbench failed"; status=1; fi; \
+	done; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -ne 0 ]; then echo "formal: FAIL after $$seconds s"; exit 1; fi; \
+	echo "formal: PASS in $$seconds s with JOBS=$(JOBS)"
+
+formal-task-%:
+	@task=$*; proof=$${task%%.*}; name=$${task##*.}; \
+	$(SBY) -f -j 1 -d $(BUILD)/formal/$${proof}_$$name formal/$$proof.sby $$name \
+	  > $(BUILD)/formal/$${proof}_$$name.log 2>&1; \
+	formal/report.sh $(BUILD)/formal/$${proof}_$$name
+
+formal-sim-%:
+	@sim=$*; proof=$${sim%%.*}; top=$${sim##*.}; \
+	$(VERILATOR) --binary --timing --assert -j 1 --build-jobs 1 -Wno-fatal \
+	  -f formal/$$proof.f --top-module $$top --Mdir $(BUILD)/formal/sim/$$proof -o $$top \
+	  > $(BUILD)/formal/sim_$$proof.log 2>&1 || { tail -n 20 $(BUILD)/formal/sim_$$proof.log; exit 1; }; \
+	$(BUILD)/formal/sim/$$proof/$$top +SEED=$(SEED) > $(BUILD)/formal/sim_$$proof.out 2>&1 || \
+	  { tail -n 20 $(BUILD)/formal/sim_$$proof.out; rm -f $(BUILD)/formal/sim_$$proof.out; exit 1; }; \
+	echo "  $$proof testbench passed, seed $(SEED)"
 
 # planted faults, each on its own copy of the tree; fails on an unwaived survivor
 mutants:

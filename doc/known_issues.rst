@@ -57,10 +57,14 @@ Missing features and checks
      - The testbench drives only the subordinate port of ``rhn_top_dmt``, so ``make test VARIANT=axi`` stops
        with an error. ``rhn_mem_axi`` has been run only in a unit smoke simulation against a reordering AXI
        memory model, which is not part of the repository.
-   * - Formal proofs
-     - ``make formal`` proves hazard exclusivity, credit conservation, the configuration snapshot, pool
-       accounting, retry fairness and the FIFO at reduced sizes only (fairness at 4+2 and 8+4 requesters; at
-       16+4 the induction did not close in about 10 minutes). It is not yet part of continuous integration.
+   * - Retry fairness proof at full size
+     - ``make formal`` proves retry fairness and the grant bound with 4+2 and 8+4 requesters only. With 16+4
+       neither k-induction nor PDR closed within ten minutes on two cores. The testbench of the proof runs the
+       full size, and Formal proofs, section Retry fairness and grant bound, gives the reason the proof carries
+       over.
+   * - Sizes of the other proofs
+     - The hazard proof runs with 8 entries and the entry proofs with 8 and 12, against 64 in the slice. The
+       entry proof restates the allocation decisions of ``rhn_ingress`` in its harness instead of proving them.
    * - Layout
      - ``make pnr`` has not been run. The reduced sizes in ``syn/syn.mk`` are not yet measured, and the design at
        those sizes is far above the 40,000-cell limit for a whole-block layout.

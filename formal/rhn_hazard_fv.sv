@@ -44,7 +44,7 @@ module rhn_hazard_fv
   short_line_t line_q[NumEntries];
   vector_t ahead_q[NumEntries];
 
-  // per entry the number of older entries at insertion and how many of them have retired since
+  // older entries counted at insertion, and those retired since
   typedef logic [$clog2(NumEntries+1)-1:0] count_t;
   count_t ahead_count_q[NumEntries];
   count_t passed_q[NumEntries];
@@ -91,7 +91,7 @@ module rhn_hazard_fv
           ahead_count_q[i] <= count_t'($countones(insert_same));
           passed_q[i] <= count_t'((insert_same & retire_sel) != '0);
         end else begin
-          ahead_q[i] <= ahead_q[i] & ~retire_sel;
+          ahead_q[i]  <= ahead_q[i] & ~retire_sel;
           passed_q[i] <= passed_q[i] + count_t'((ahead_q[i] & retire_sel) != '0);
         end
       end
@@ -126,8 +126,8 @@ module rhn_hazard_fv
   assign head_late = (ready & ~vector_t'(head)) != '0;
   assign head_outside = (head >> NumEntries) != '0;
 
-  // progress: an entry is head once as many retirements of older entries as it found at insertion
-  // have been seen, and it never found more than NumEntries - 1
+  // an entry is head once the older entries it found at insertion have retired, and it never finds
+  // more than NumEntries - 1
   always_comb begin
     ahead_over   = 1'b0;
     passed_wrong = 1'b0;
@@ -232,7 +232,7 @@ module rhn_hazard_fv
 
   always_ff @(posedge clk_i) begin
     last_insert_q <= rst_ni && ins_valid_i;
-    last_line_q <= ins_line_i;
+    last_line_q   <= ins_line_i;
   end
 
   // the second insertion compares against the first one's row, written a cycle earlier

@@ -207,7 +207,9 @@ module rhn_ingress_entries_fv
       (free_list & (pick_sel | live_q | retiring_sel)) != '0 ||
       (pick_sel & (live_q | retiring_sel)) != '0 || (live_q & retiring_sel) != '0 ||
       (u_alloc.free_q >> NumEntries) != '0 ||
-      count_t'($countones(free_list)) + count_t'(pick_valid) != pool_sum ||
+      count_t'($countones(
+      free_list
+  )) + count_t'(pick_valid) != pool_sum ||
       (retiring_q && 32'(u_alloc.retire_entry_q) >= NumEntries);
   assign walker_wrong = count_t'(u_alloc.walker_live_q) != walker_used ||
       (vector_t'(u_alloc.walker_entry_q) & live_q) != walker_q ||

@@ -126,8 +126,7 @@ module rhn_ingress_entries_fv_tb;
 
       // a RetryAck never meets a grant, as in ingress
       retry_requester = requester_id_t'($urandom % NumRequesters);
-      retry_valid = !u_fv.grant_valid && u_fv.owed_q[retry_requester] != '1 &&
-          ($urandom % 3) == 0;
+      retry_valid = !u_fv.grant_valid && u_fv.owed_q[retry_requester] != '1 && ($urandom % 3) == 0;
     end
     $display("entries harness: seed %0d, %0d cycles, %0d resends, %0d all reserved, %0d all live",
              seed, Cycles, resends, backed_full, all_live);
