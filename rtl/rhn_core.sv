@@ -479,7 +479,8 @@ module rhn_core
   // checks
   `RHN_ASSERT_KNOWN(alloc_valid_known, alloc_valid)
   `RHN_ASSERT_KNOWN(retire_valid_known, retire_valid)
-  `RHN_ASSERT_KNOWN(sf_req_valid_known, sf_req_valid)
+  `RHN_ASSERT_KNOWN(sf_lookup_valid_known, sf_lookup_valid)
+  `RHN_ASSERT_KNOWN(sf_update_valid_known, sf_update_valid)
   `RHN_ASSERT_KNOWN(sf_res_valid_known, sf_res_valid)
   `RHN_ASSERT_KNOWN(sf_done_valid_known, sf_done_valid)
   `RHN_ASSERT_KNOWN(victim_valid_known, victim_valid)
@@ -502,7 +503,10 @@ module rhn_core
                                             mem_dbuf_valid_i, mem_wr_req_valid_i})
 
   // handshakes between the units
-  `RHN_ASSERT_STABLE_HANDSHAKE(sf_req_hold, sf_req_valid, sf_req_ready, sf_req)
+  `RHN_ASSERT_STABLE_HANDSHAKE(sf_lookup_hold, sf_lookup_valid, sf_lookup_ready, sf_lookup)
+  `RHN_ASSERT_STABLE_HANDSHAKE(sf_update_hold, sf_update_valid, sf_update_ready, sf_update)
+  `RHN_ASSERT(sf_one_port_per_entry,
+              sf_lookup_valid && sf_update_valid |-> sf_lookup.entry != sf_update.entry)
   `RHN_ASSERT_STABLE_HANDSHAKE(walk_hold, walk_valid, walk_ready, walk_set)
   `RHN_ASSERT_STABLE_HANDSHAKE(walk_bi_hold, walk_bi_valid, walk_bi_ready, walk_bi)
   `RHN_ASSERT_STABLE_HANDSHAKE(snp_job_hold, snp_job_valid, snp_job_ready, snp_job)
