@@ -34,10 +34,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - compack_before_snprespfwded
-     - passes in the last run (reported as XPASS) and stays listed until it has passed on more seeds; one
-       entry was still live at a single RHN_STATUS read after the late SnpRespFwded; the test now polls
-       for 200 cycles and is listed until it has passed
    * - reset_link_credits
      - After a slice reset with link toggles in mid-traffic and the drain that follows, RHN_STATUS reads
        0x00000000: not idle, with no live entry and no grant pending. The test passed on the RTL before the

@@ -365,6 +365,16 @@ module rhn_flow_engine
   `RHN_COVER(RetireBackToBack, retire_valid_o && retire_pick_valid)
 
 `ifdef RHN_ASSERTIONS_ON
+  entry_mask_t event_hot;
+
+  assign event_hot = update_done_hot_i | alloc_done_hot_i | replay_hot_i | mdata_hot_i |
+                     mrcpt_hot_i | maccept_hot_i | wsent_hot_i | txdone_hot_i | ack_hot_i |
+                     beat0_hot_i | beat1_hot_i | out_hot_i | decide_hot_i;
+
+  // a late response never meets the retirement pick of its entry
+  `RHN_ASSERT(NoEventAtRetire, (retire_hot & event_hot) == '0)
+  `RHN_ASSERT(IdleWhenFree, (entry_busy & ~live_q) == '0)
+
   // memory writes owed by an entry, from the plan until the write data has left
   entry_mask_t write_owed_q;
 

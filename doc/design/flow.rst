@@ -209,6 +209,13 @@ DBID that the entry gave is always awaited, including data that is dropped,
 so an index is never reused under a late CopyBackWrData. A DMT read without
 CompAck retires at the subordinate's ReadReceipt.
 
+CompAck can arrive before the last snoop response of a forwarded read. The
+directory update is then made after that response, and the entry stays live
+until the update is written, so ``RHN_STATUS`` still counts it for some cycles
+after the response has been accepted. Every bit that an event sets belongs to
+an entry that is waiting for that event, so an event never meets the cycle in
+which its entry is picked for retirement.
+
 Errors
 ------
 
@@ -272,12 +279,17 @@ of the Transactions chapter. They take a valid input for this purpose
    * - An entry with a planned memory write retires only after its write data
        has been sent.
      - ``rhn_flow_engine``
+   * - No event reaches an entry in the cycle in which it is picked for
+       retirement, and a free entry has no pending, waiting or trigger bit set.
+     - ``rhn_flow_engine``
    * - A directory update of the unique kind lists exactly one cluster, its
        owner.
      - ``rhn_flow_decide``, ``rhn_flow_outcome``
 
 ``DmtSupported`` is a parameter of ``rhn_flow`` and of both stages, with a
-default of 1.
+default of 1. ``rhn_core`` does not yet pass its own ``DmtSupported`` down, so
+in ``rhn_top_axi`` the direct-read check rests on the snapshot alone, whose DMT
+bits always read as zero in that variant.
 
 Verification status
 -------------------
