@@ -34,10 +34,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - compack_before_snprespfwded
-     - passes in the last run (reported as XPASS) and stays listed until it has passed on more seeds; one
-       entry was still live at a single RHN_STATUS read after the late SnpRespFwded; the test now polls
-       for 200 cycles and is listed until it has passed
 
 Missing features and checks
 ---------------------------

@@ -312,8 +312,9 @@ module rhn_core
   );
 
   rhn_flow #(
-      .NumEntries(NumEntries),
-      .HomeNodeId(HomeNodeId)
+      .NumEntries  (NumEntries),
+      .HomeNodeId  (HomeNodeId),
+      .DmtSupported(DmtSupported)
   ) u_flow (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
