@@ -92,6 +92,10 @@ Weaknesses
        configuration change.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.
+   * - RetryAck bound under lane 1 backpressure
+     - The top-level tests always take lane 1 flits at once, so the RetryAck queue rarely holds more than one
+       entry and the bound assertions of ``rhn_ingress`` are not exercised near their limits of 3 flits and 4
+       cycles.
    * - Idle term assertions
      - Each idle term of ``rhn_core`` fails its assertion only after 4 × ``NumSets`` + 1,024 quiet cycles, which
        covers a walk over every set. Most tests end sooner, so in them a stuck term shows only as the IDLE
