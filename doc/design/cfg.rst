@@ -10,11 +10,12 @@ and ``rhn_cfg_walker`` (entry tracking, drain, walk and BI hand-off).
 Registers
 ---------
 
-The APB decoder works in the setup cycle. Read data and the error response are
-registered there, so the access cycle completes without a wait state and no
-path runs from ``paddr_i`` to an output port. Writes are applied at the end of
-the access cycle. ``pready_o`` is a register that is low in reset and high
-from the first cycle after it.
+The APB inputs are registered at the port, so the decoder sees a transfer one
+cycle late and works in the first access cycle. Read data and the error
+response are registered there, and ``pready_o`` rises in the second access
+cycle, so every transfer has exactly one wait state and no path runs from
+``paddr_i`` to an output port. Writes are applied at the end of the completing
+access cycle. ``pready_o`` is a register that is low in reset.
 
 A transfer whose setup cycle falls in reset is not lost. Its access phase
 waits with ``pready_o`` low, and the decoder registers read data and the error

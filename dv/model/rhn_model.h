@@ -140,8 +140,8 @@ typedef struct {
 
 /* RetryAck bound: after the RXREQ credit return of a retried request, at most this many other lane 1
    flits leave before its RetryAck, and while lane 1 holds a credit it leaves within this many cycles */
-#define RHN_RETRY_ACK_FLITS 4
-#define RHN_RETRY_ACK_CYCLES 6
+#define RHN_RETRY_ACK_FLITS 3
+#define RHN_RETRY_ACK_CYCLES 4
 
 /* live configuration, as the registers hold it */
 typedef struct {
