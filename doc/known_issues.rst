@@ -64,10 +64,13 @@ Missing features and checks
    * - Layout
      - ``make pnr`` has not been run. The reduced sizes in ``syn/syn.mk`` are not yet measured, and the design at
        those sizes is far above the 40,000-cell limit for a whole-block layout.
-   * - Mutant shares of ingress, flow, snoop, dbuf, mem and cfg
-     - Only the hazard and filter shares (six rows) are drawn and run. The other units are exercised only by the
-       top-level testbench, whose build takes about five minutes a row, so their 24 rows would need about two
-       hours of continuous integration.
+   * - Mutant m15
+     - ``make mutants`` fails on m15, which survives ``random``. The value it changes is written again before it
+       is read, but its miter of ``rhn_flow`` ran out of memory on the shared machine, so the row is neither
+       proved nor waived. Both waivers are used, by m06 and m14, whose equivalence is argued but not proved
+       by eqy or mcy. m27 is proved equivalent by a Yosys miter with ABC at a reduced size, not by eqy.
+   * - Mutants on the axi variant
+     - No row fell on ``rhn_mem_axi``, so ``make mutants`` builds no axi testbench and has not run one.
    * - Rumur message model scope
      - The default ``make model`` run leaves out ReadOnceCleanInvalid, WriteUnique, CleanShared, CleanInvalid and
        MakeInvalid, which were checked only with two clusters, and it runs close to the five-minute limit.
@@ -96,6 +99,9 @@ Weaknesses
        configuration change.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.
+   * - Random test reach
+     - ``make top VARIANT=dmt TEST=random SEED=1`` makes no partial merge and takes no filter victim (its model
+       summary shows none), so those paths are reached only by directed tests.
    * - Unregistered link-up input
      - ``rn_link_up_i`` reaches the walker and the hazard through about 30 logic levels before placement. Timing
        is met before placement, but the input is not registered at the port.

@@ -3,14 +3,15 @@ Mutants
 
 A mutant is a one-line fault placed on purpose in a copy of the RTL. It is run
 against the test named for it, and the test must fail. A mutant that passes
-shows a check the test does not make, or a line whose change cannot be seen at
-the ports. Mutants are test bugs, never part of the design, and they are never
-applied to the working tree.
+shows a check the tests do not make, or a line whose change cannot be seen at
+the ports. Mutants are deliberate test bugs. They are applied only to a copy of
+the RTL in the build folder, they are never part of the design, and nothing in
+``rtl/`` selects them.
 
 Thirty mutants are spread over the eight units in proportion to their logic
-lines, at least three per unit, and about half of them sit in control logic. A
-unit's share is drawn, and joins ``make mutants``, in the landing where the
-unit's own tests first pass.
+lines, at least three per unit, and 15 of the 30 sit in control logic. A unit's
+share is drawn, and joins ``make mutants``, in the landing where the unit's own
+tests first pass.
 
 Drawing
 -------
@@ -23,7 +24,32 @@ comments, declarations, the module header and port list, instance port lists,
 preprocessor lines, assertion and cover macros, the checker blocks under
 ``RHN_ASSERTIONS_ON``, ``for`` headers and the ``if (!rst_ni)`` test of the
 register template are left out. A line to which no operator applies is left
-out too, and the remaining lines are the unit's logic lines.
+out too, and so is a line whose text, without comment and indentation, occurs
+more than once in its file, because a row is found by its text. The remaining
+lines are the unit's logic lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+   * - ingress
+     - ``rhn_ingress``, ``rhn_ingress_alloc``, ``rhn_ingress_retry``,
+       ``rhn_ingress_retry_queue``
+   * - hazard
+     - ``rhn_hazard``
+   * - sf
+     - ``rhn_sf``, ``rhn_sf_bank``, ``rhn_sf_clear``, ``rhn_sf_victim``
+   * - flow
+     - ``rhn_flow`` and its nine submodules ``rhn_flow_*``
+   * - snoop
+     - ``rhn_snoop``
+   * - dbuf
+     - ``rhn_dbuf``
+   * - mem
+     - ``rhn_mem_order``, ``rhn_mem_wdata``, ``rhn_mem_dmt``, ``rhn_mem_axi``
+   * - cfg
+     - ``rhn_cfg``, ``rhn_cfg_regs``, ``rhn_cfg_walker``
 
 A line is control when it is a condition, when its expression holds a
 comparison, a logical operator or a choice (``?``), or when its target is named
@@ -75,6 +101,27 @@ already has rows is skipped, so a later draw only appends rows. ``draw.sh
 --list`` prints every logic line with its applicable operators and draws
 nothing.
 
+Each row names the test that should catch it. ``draw.sh`` takes it from the
+row's file where one is listed, and from the unit otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit or file
+     - Catching test
+   * - hazard, sf
+     - ``make unit UNIT=hazard SEED=1``, ``make unit UNIT=sf SEED=1``
+   * - ingress, flow, snoop, dbuf, mem, cfg
+     - ``make top VARIANT=dmt TEST=random SEED=1``
+   * - ``rhn_ingress_retry``, ``rhn_ingress_retry_queue``
+     - ``make top VARIANT=dmt TEST=retry SEED=1``
+   * - ``rhn_mem_axi``
+     - ``make top VARIANT=axi TEST=random SEED=1``
+   * - ``rhn_cfg_regs``
+     - ``make top VARIANT=dmt TEST=errors SEED=1``
+   * - ``rhn_cfg_walker``
+     - ``make top VARIANT=dmt TEST=way_disable SEED=1``
+
 The table
 ---------
 
@@ -93,7 +140,8 @@ are comments, and the first other line names the columns.
    * - ``file``, ``line``
      - RTL file and line number at the draw
    * - ``old``, ``new``
-     - the line without its indentation, before and after the fault
+     - the line without its indentation and comment, before and after the
+       fault
    * - ``operator``
      - operator from the list above
    * - ``class``
@@ -101,23 +149,52 @@ are comments, and the first other line names the columns.
    * - ``test``
      - make command of the catching test
    * - ``status``
-     - empty, or ``waived:`` with the reason
+     - empty, or ``test:`` with the make command of a further test written
+       for a survivor, or ``equivalent:`` with the proof, or ``waived:`` with
+       the reason
 
-The table is committed before any of its rows is run. A row leaves the table
-only when its mutant does not build or its line no longer exists. At most two
-rows may be waived.
+The table is committed before any of its rows is run. A row is never rewritten
+afterwards, except that its status may be filled in. A row leaves the table
+only when its mutant does not build or its old text no longer matches exactly
+one line. At most two rows may be waived.
 
 Running
 -------
 
-``make mutants`` calls ``mutants/run.sh``, which runs every row. ``run.sh
-[-b dir] [-t seconds] [id...]`` runs the named rows only. Each catching test is
-first run once without a fault, and the run stops if it fails. Each row is then
-applied to its own copy of ``Makefile``, ``rtl/`` and ``dv/`` under
-``build/mutants/<id>/tree``, and its test is run there with ``JOBS=2`` and a
-wall-clock limit of 2,400 seconds. When the line number no longer holds the old
-text, the line is looked up by its text, which must then occur exactly once in
-the file.
+``make mutants`` calls ``mutants/run.sh``, which runs every row with ``JOBS``
+runs in parallel. ``run.sh [-b dir] [-j jobs] [-t seconds] [id...]`` runs the
+named rows only.
+
+``run.sh`` first writes a schema copy of ``rtl/`` to ``build/mutants/schema``,
+next to copies of ``Makefile`` and ``dv/``. In the copy, every row's line is
+rewritten so that it keeps its old text unless the simulation was started with
+``+MUTANT=<id>`` for that row. A row is found by its old text, which must match
+exactly one line of its file once comment and indentation are removed. The line
+number in the table is not used. Each module that holds a row gets an integer
+``mutant_select``, read from the plusarg at time 0 and 0 without it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Schema form (row ``m07``)
+   * - ``if (C) begin``
+     - ``if ((mutant_select == 7) ? (C') : (C)) begin``
+   * - ``assign a = e;``
+     - ``assign a = (mutant_select == 7) ? (e') : (e);``
+   * - procedural statement ``s;``
+     - ``if (mutant_select == 7) s'; else s;``
+   * - any other line, such as a continuation line
+     - the smallest operand around the change becomes
+       ``((mutant_select == 7) ? (x') : (x))``
+
+Each testbench named by a row is then built once from the schema copy, with
+``JOBS`` build jobs. The testbenches are the top-level testbench of each
+variant (``build/mutants/top_dmt``, ``top_axi``) and the unit testbenches of
+``rhn_hazard`` and ``rhn_sf``. Every named test must pass on that build with no
+mutant selected before any mutant runs. Each row then runs its test on the same
+binary with ``+MUTANT=<id>``, and, if the test passes and the status names a
+further test, that test as well.
 
 .. list-table::
    :header-rows: 1
@@ -125,30 +202,36 @@ the file.
    * - Result
      - Meaning
    * - ``KILLED``
-     - the test failed, by a testbench check, an assertion or the testbench's
-       cycle watchdog
+     - the test failed by a reference model error, a testbench check, an
+       assertion or the testbench's cycle watchdog
    * - ``SURVIVED``
      - the test passed
    * - ``TIMEOUT``
-     - no verdict within the wall-clock limit, which counts as a survivor
-   * - ``NOBUILD``
-     - the mutant did not compile, and the row must leave the table
+     - no verdict within 600 seconds of wall-clock time
+   * - ``ERROR``
+     - the simulation ended without a verdict, for example by a crash
    * - ``GONE``
-     - the old text is no longer found, and the row must leave the table
+     - the old text no longer matches exactly one line, and the row must be
+       handled as described under the table
 
-``run.sh`` writes ``results.tsv`` and each row's diff and test log to its build
-folder. It exits non-zero when a row survives without a ``waived:`` status, when more than two rows are waived, or when a row is
-``NOBUILD`` or ``GONE``.
+The testbenches never forgive a failed check, so ``run.sh`` stops a run at the
+first failed check and counts it as killed. A build error stops ``run.sh``, and
+no row counts as killed by it. ``run.sh`` writes ``results.tsv``, the schema
+log and one log per run to its build folder and prints a table of row, test,
+result and time. It exits non-zero when a row survives without an
+``equivalent:`` or ``waived:`` status, when more than two rows are waived, or
+when a row ends in ``TIMEOUT``, ``ERROR`` or ``GONE``.
+
+``mutants/equiv/prove.sh <id>`` runs the equivalence proof of a row, described
+under Equivalent and waived rows.
 
 Shares
 ------
 
-The shares below were computed at the first draw from the logic lines of that
-RTL. Only ``rhn_hazard`` and ``rhn_sf`` have testbenches of their own that
-pass, so only their shares are drawn. The other six units are exercised by the
-top-level testbench alone, which does not run yet. Their shares will be drawn
-when it first passes, and will be recomputed then from the rows left and the
-logic lines of that RTL.
+The hazard and filter shares were drawn first, when only their unit
+testbenches passed. The other six shares were drawn when the top-level
+testbench passed, over the logic lines of the RTL of that draw and the 24 rows
+and 11 control rows left.
 
 .. list-table::
    :header-rows: 1
@@ -157,12 +240,7 @@ logic lines of that RTL.
      - Logic lines
      - Share
      - Control
-     - Drawn
-   * - ingress
-     - 154
-     - 3
-     - 2
-     - no, top-level tests not running
+     - Rows
    * - hazard
      - 50
      - 3
@@ -173,107 +251,356 @@ logic lines of that RTL.
      - 3
      - 2
      - m04 to m06
+   * - ingress
+     - 161
+     - 3
+     - 2
+     - m07 to m09
    * - flow
-     - 473
+     - 405
      - 7
-     - 4
-     - no, top-level tests not running
+     - 3
+     - m10 to m16
    * - snoop
-     - 114
+     - 115
      - 3
-     - 1
-     - no, top-level tests not running
+     - 2
+     - m17 to m19
    * - dbuf
-     - 55
+     - 53
      - 3
      - 1
-     - no, top-level tests not running
+     - m20 to m22
    * - mem
-     - 333
+     - 297
      - 5
      - 2
-     - no, top-level tests not running
+     - m23 to m27
    * - cfg
-     - 191
+     - 184
      - 3
      - 1
-     - no, top-level tests not running
+     - m28 to m30
 
 The shared library (``rhn_fifo``, ``rhn_rr_arbiter``, the credit counters, the
 RAM wrappers and ``rhn_reset_sync``), the package and the top levels belong to
-no unit and are not drawn.
+no unit and are not drawn. No row fell on ``rhn_mem_axi``, so ``make mutants``
+does not yet need the axi testbench.
 
 Results
 -------
 
-All six rows were run twice by ``mutants/run.sh`` with the catching tests on
-seed 1, on a shared machine with two build jobs. The first run, before m06 had a
-status, took 490 seconds including the two runs without a fault, and failed on
-m06 as an unwaived survivor. The second run, with the status below, gave the
-same results in 666 seconds and passed. The times in the table are from the
-second run. Rows m04 and m05 were drawn at lines 253 and 325 of
-``rhn_sf_bank.sv``. That file was reformatted before the first run, and both
-rows were found by their text at lines 256 and 328.
+All 30 rows were run by ``make mutants JOBS=2`` on a shared eight-core machine
+whose load average stayed near 18 from other jobs. The first run after a
+testbench change took 1,033 seconds. Of these, 1,004 seconds went to the build
+of the dmt top-level testbench from the schema copy, and the unit testbenches
+were reused from an earlier run of the same copy. The base runs and the 30
+mutant runs took about 30 seconds, and no single run took more than 3 seconds.
+The last run, with every testbench already built and the statuses below, took
+27 seconds and gave the results in the table. It fails on m15. From an empty
+build folder the two unit testbenches are built as well, which took 48 and 136
+seconds on the same machine. A build on an idle two-core machine was not
+measured.
 
 .. list-table::
    :header-rows: 1
+   :widths: 5 15 24 24 10 10 12
 
    * - Row
-     - Line
-     - Fault
-     - Class
+     - File
+     - Old text
+     - New text
+     - Test
      - Result
-     - Time (s)
      - First failure
    * - m01
-     - ``rhn_hazard.sv:101``
-     - ``live_q[i]`` dropped from ``wait_on_retire``
-     - control
-     - KILLED
-     - 40
-     - head mismatch after a retirement in the back-to-back test
+     - ``rhn_hazard.sv``
+     - ``wait_on_retire[i] = live_q[i] && !head_q[i] && retire_valid_i && (pred_q[i] == retire_entry_i);``
+     - ``wait_on_retire[i] = !head_q[i] && retire_valid_i && (pred_q[i] == retire_entry_i);``
+     - unit hazard
+     - killed
+     - unit testbench errors
    * - m02
-     - ``rhn_hazard.sv:127``
-     - ``tail_restore`` condition inverted
-     - control
-     - KILLED
-     - 35
-     - assertion ``TailLive``, and head mismatch in the back-to-back test
+     - ``rhn_hazard.sv``
+     - ``if (tail_restore[i]) begin``
+     - ``if (!(tail_restore[i])) begin``
+     - unit hazard
+     - killed
+     - assertion ``TailLive``
    * - m03
-     - ``rhn_hazard.sv:74``
-     - ``insert_match & tail_q`` becomes ``insert_match | tail_q``
-     - data
-     - KILLED
-     - 58
-     - head mismatch for a second line in the back-to-back test
+     - ``rhn_hazard.sv``
+     - ``assign behind = insert_match & tail_q & {NumEntries{ins_valid_i}};``
+     - ``assign behind = insert_match | tail_q & {NumEntries{ins_valid_i}};``
+     - unit hazard
+     - killed
+     - assertion ``OneTailMatched``
    * - m04
-     - ``rhn_sf_bank.sv:256``
-     - ``clear_valid_i`` condition inverted
-     - control
-     - KILLED
-     - 162
-     - wrong way allocated after the clear
+     - ``rhn_sf_bank.sv``
+     - ``if (clear_valid_i) begin``
+     - ``if (!(clear_valid_i)) begin``
+     - unit sf
+     - killed
+     - assertion ``UpdateFindsLine``
    * - m05
-     - ``rhn_sf_bank.sv:328``
-     - ``res_valid_o`` on ops other than lookup
-     - control
-     - KILLED
-     - 131
-     - lookup waits for its result past the transaction timeout
+     - ``rhn_sf_bank.sv``
+     - ``assign res_valid_o = cmp_valid_q && cmp_q.op == SfLookup;``
+     - ``assign res_valid_o = cmp_valid_q && cmp_q.op != SfLookup;``
+     - unit sf
+     - killed
+     - unit testbench errors
    * - m06
-     - ``rhn_sf.sv:206``
-     - reset value of ``avail_q`` becomes ``1'b1``
-     - data
-     - SURVIVED, waived as equivalent
-     - 96
+     - ``rhn_sf.sv``
+     - ``avail_q <= 1'b0;``
+     - ``avail_q <= 1'b1;``
+     - unit sf
+     - survived, waived
      - none
+   * - m07
+     - ``rhn_ingress_retry_queue.sv``
+     - ``if (push_valid_i) begin``
+     - ``if (!(push_valid_i)) begin``
+     - retry
+     - killed
+     - assertion ``grant_owed``
+   * - m08
+     - ``rhn_ingress_retry_queue.sv``
+     - ``slot_q[tail_q] <= push_requester_i;``
+     - ``slot_q[tail_q] <= slot_q[tail_q];``
+     - retry
+     - killed
+     - assertion ``grant_owed``
+   * - m09
+     - ``rhn_ingress.sv``
+     - ``end else if (req_allocating && !req_member) begin``
+     - ``end else if (req_allocating && req_member) begin``
+     - random
+     - killed
+     - model: unexpected response 0x4
+   * - m10
+     - ``rhn_flow_outcome.sv``
+     - ``assign dirty_data = (result_i.data_valid || result_i.data_partial) && result_i.data_dirty;``
+     - ``assign dirty_data = (result_i.data_valid && result_i.data_partial) && result_i.data_dirty;``
+     - random
+     - killed
+     - model: Comp sent before the dirty data left for memory
+   * - m11
+     - ``rhn_flow.sv``
+     - ``assign decide_valid = sf_res_valid_i && lookup_wait[decide_entry];``
+     - ``assign decide_valid = sf_res_valid_i || lookup_wait[decide_entry];``
+     - random
+     - killed
+     - assertion ``HomeReadNotPending``
+   * - m12
+     - ``rhn_flow_engine.sv``
+     - ``dec_mrd_kind_i == MemReadHome, dec_mrd``
+     - ``dec_mrd_kind_i != MemReadHome, dec_mrd``
+     - random
+     - killed
+     - assertion ``ReceiptExpected``
+   * - m13
+     - ``rhn_flow_engine.sv``
+     - ``txd_wait_q <= '0;``
+     - ``txd_wait_q <= '1;``
+     - random
+     - killed
+     - testbench: no flit moved for 20000 cycles with work outstanding
+   * - m14
+     - ``rhn_flow_engine.sv``
+     - ``beat0_q <= '0;``
+     - ``beat0_q <= beat0_q;``
+     - random
+     - survived, waived
+     - none
+   * - m15
+     - ``rhn_flow.sv``
+     - ``update_invalidate: 1'b0,``
+     - ``update_invalidate: 1'b1,``
+     - random
+     - survived
+     - none
+   * - m16
+     - ``rhn_flow_engine.sv``
+     - ``snp_pend_q <= (snp_pend_q & ~snp_sent_hot_i) | when(``
+     - ``snp_pend_q <= (snp_pend_q | ~snp_sent_hot_i) | when(``
+     - random
+     - killed
+     - assertion ``FlitHasTarget``
+   * - m17
+     - ``rhn_snoop.sv``
+     - ``active_q <= active_d;``
+     - ``active_q <= active_q;``
+     - random
+     - killed
+     - testbench: no flit moved for 20000 cycles with work outstanding
+   * - m18
+     - ``rhn_snoop.sv``
+     - ``if (is_cluster(node)) begin``
+     - ``if (!(is_cluster(node))) begin``
+     - random
+     - killed
+     - testbench: no flit moved for 20000 cycles with work outstanding
+   * - m19
+     - ``rhn_snoop.sv``
+     - ``if (keeps_dirty(dat_event_i.resp)) begin``
+     - ``if (!(keeps_dirty(dat_event_i.resp))) begin``
+     - random
+     - killed
+     - model: snoop for line 0x8880 (entry 4, target 5) matches no transaction
+   * - m20
+     - ``rhn_dbuf.sv``
+     - ``mask_d[slot_of(mem_beat_i.entry)][mem_beat_i.beat*BeWidth+:BeWidth] = '1;``
+     - ``mask_d[slot_of(mem_beat_i.entry)][mem_beat_i.beat*BeWidth+:BeWidth] = '0;``
+     - random
+     - killed
+     - assertion ``TxLineComplete``
+   * - m21
+     - ``rhn_dbuf.sv``
+     - ``wr_pending_q <= wr_read;``
+     - ``wr_pending_q <= wr_pending_q;``
+     - random
+     - killed
+     - testbench: no flit moved for 20000 cycles with work outstanding
+   * - m22
+     - ``rhn_dbuf.sv``
+     - ``assign mem_fill = ~mask_q[slot_of(mem_beat_i.entry)][mem_beat_i.beat*BeWidth+:BeWidth];``
+     - ``assign mem_fill = mask_q[slot_of(mem_beat_i.entry)][mem_beat_i.beat*BeWidth+:BeWidth];``
+     - random
+     - killed
+     - model: data beat 0 byte 0 is 0x00, expected 0x72
+   * - m23
+     - ``rhn_mem_dmt.sv``
+     - ``if (rsp_valid && receipt_ok) begin``
+     - ``if (!(rsp_valid && receipt_ok)) begin``
+     - random
+     - killed
+     - assertion ``ReceiptExpected``
+   * - m24
+     - ``rhn_mem_order.sv``
+     - ``if (stays_q[pick_q]) begin``
+     - ``if (!(stays_q[pick_q])) begin``
+     - random
+     - killed
+     - assertion ``ReceiptForDirectRead``
+   * - m25
+     - ``rhn_mem_dmt.sv``
+     - ``flit.return_dbid = '0;``
+     - ``flit.return_dbid = '1;``
+     - random
+     - killed
+     - testbench: home read or write with DMT return fields set
+   * - m26
+     - ``rhn_mem_order.sv``
+     - ``order_wait_q <= '0;``
+     - ``order_wait_q <= '1;``
+     - random
+     - killed
+     - assertion ``WaitOnlyQueued``
+   * - m27
+     - ``rhn_mem_dmt.sv``
+     - ``beat_seen_q[entry] <= '0;``
+     - ``beat_seen_q[entry] <= '1;``
+     - random
+     - survived, equivalent
+     - none
+   * - m28
+     - ``rhn_cfg_walker.sv``
+     - ``assign walk_bi_o.targets = current_disable_q[pick_way] ? '1 : current_exit_q;``
+     - ``assign walk_bi_o.targets = current_disable_q[pick_way + 1'b1] ? '1 : current_exit_q;``
+     - way_disable
+     - killed
+     - model: way 7 disabled, set 0 still holds line 0xe000
+   * - m29
+     - ``rhn_cfg_walker.sv``
+     - ``bi_count_q <= '0;``
+     - ``bi_count_q <= '1;``
+     - way_disable, then register_reset_values
+     - killed
+     - testbench: after power-up: RHN_WALK_STATUS reads 0xFFFF0000
+   * - m30
+     - ``rhn_cfg_regs.sv``
+     - ``err_overflow_q <= err_overflow_d;``
+     - ``err_overflow_q <= err_overflow_q;``
+     - errors
+     - killed
+     - testbench: snoop data error on both beats: error log overflow bit 0, expected 1
 
-For m02 the testbench was also run with the error limit raised, so that the
-assertion did not stop it. Its reference model then reported a head mismatch
-in the back-to-back test as well.
+The random test on seed 1 makes no partial merge and takes no filter victim,
+as its reference model summary shows, so it does not reach those paths. The
+rows of ``rhn_dbuf`` were caught on other paths.
 
-Waived rows
------------
+Further tests
+-------------
+
+m29 sets the reset value of the walker's BI count to all ones. The way-disable
+test reads ``RHN_WALK_STATUS`` only after its walk, which restarts the count,
+so the row survived it. ``register_reset_values`` reads every register that
+holds no live state after power-up and again after a slice reset that follows
+a way-disable walk with BIs, and compares each with the reset value in the
+register map of the specification. ``RHN_ID`` and ``RHN_STATUS`` are left out
+because they show build parameters and live state. The test is in
+``dv/tb/rhn_tb_tests_mutants.svh`` and kills m29 at its first read.
+
+Equivalent and waived rows
+--------------------------
+
+Three survivors of the top-level rows change only the value a register takes
+in reset, and a fourth changes a field that is always written again before it
+is read. None of them can change what is seen at the ports, so no test can kill
+them. m27 is proved equivalent, m06 and m14 are waived, and m15 is an open
+survivor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Row
+     - Status
+     - Reason
+   * - m06
+     - waived
+     - The reset value of ``avail_q`` is seen only while every filter bank has
+       ``wr_valid_q`` at 0. Shown by a Yosys sat miter, described below.
+   * - m14
+     - waived
+     - ``beat0_q`` is read only under ``wdata_expect_q`` or ``wdata_write_q``.
+       Both are reset and are set only after the allocation that clears
+       ``beat0_q``. The mutant keeps ``beat0_q`` through reset, which is an
+       asynchronous load of its own output. After ``async2sync`` this is a
+       combinational loop, so the miter below cannot be built for it.
+   * - m15
+     - survivor, not proved
+     - The allocation writes ``update_invalidate`` into the plan, and the
+       decision or the snoop outcome writes it again in every cycle that sets
+       ``update_pend_q``. An UPDATE is sent only while ``update_pend_q`` is
+       set, so the value written at allocation is never read. The miter of
+       ``rhn_flow`` ran out of memory on the shared machine (3.5 GB) before ABC
+       started, so the row fails ``make mutants`` until the proof is run on a
+       larger machine.
+   * - m27
+     - equivalent
+     - ``beat_seen_q`` is read only for an entry whose ``home_pending_q`` is
+       set, and the cycle that sets ``home_pending_q`` also clears
+       ``beat_seen_q``. Proved by ``mutants/equiv/prove.sh m27``.
+
+``mutants/equiv/prove.sh <id>`` builds the miter of a top-level row. It reads
+the RTL and a copy with the row applied, both at a reduced size (``NumEntries``
+4 and, for ``rhn_mem_dmt``, ``WriteSlots`` 2), makes a Yosys miter of the unit
+that holds every reader of the changed register, and simulates one cycle of
+reset to take the reset state as the initial state. Registers without a reset
+start at 0 in both copies. Reset stays a free input, so it may be asserted
+again in any later cycle. ABC ``dprove`` then merges the registers that the two
+copies share by induction and proves that the miter output never rises. For
+m27 this took about two minutes and ends in ``Networks are equivalent``. As a
+control, the same script on m25, a killed row of ``rhn_mem_dmt``, reports
+``Networks are not equivalent`` in frame 3.
+
+EQY cannot express these rows. Its partitions are cut at registers matched by
+name, whose next-state functions differ here by construction, and its
+sequential strategy starts the gate design from any register values, with no
+reset phase in which the two designs could align. An equivalence that holds
+only from reset, or only through an invariant over other registers, cannot be
+stated in it. MCY generates its own mutations from the netlist and does not
+take a given source change.
 
 m06 changes only the reset value of ``avail_q``, the registered copy of
 ``victim_avail_i`` that ``rhn_sf`` passes to every bank. A reset value is held
@@ -281,22 +608,25 @@ only during reset and until the first clock edge after it, and in that time
 every bank's ``wr_valid_q`` is also at its reset value of 0. In a bank the input
 is read only by ``alloc_ok``, which reaches the RAM write, the bypasses and
 ``victim_valid_o`` only through terms that include ``wr_valid_q``, and reaches
-``done_o`` only while ``done_valid_o`` is low.
+``done_o`` only while ``done_valid_o`` is low. The bank part is shown by Yosys
+on a miter of two copies of ``rhn_sf_bank`` (``NumSets`` 16, reset inactive)
+that share every register as an input, each copy reading its own free value of
+``victim_avail_i``. Every next-state value and every output are compared, with
+``victim_o`` and ``done_o`` masked by their valids. ``sat -prove-asserts``
+with ``wr_valid_q`` held at 0 finds no difference, which took 11 minutes 33
+seconds. The same miter without that constraint gives a counterexample with
+``wr_valid_q`` at 1, which shows that the check can fail. EQY reported a change
+of reset value alone as equivalent on a two-register example even where the
+output shows the value during reset, and its partition step on ``rhn_sf`` did
+not finish within 20 minutes. The scripts are kept in ``mutants/equiv/m06``
+(run from the repository root with ``yosys -s``).
 
-The bank part is shown by Yosys on a miter of two copies of ``rhn_sf_bank``
-(``NumSets`` 16, reset inactive) that share every register as an input, each
-copy reading its own free value of ``victim_avail_i``. Every next-state value
-and every output are compared, with ``victim_o`` and ``done_o`` masked by their
-valids. Reset is held inactive because ``rst_ni`` reaches only the reset of
-registers, which is the same in both copies. ``sat -prove-asserts`` with
-``wr_valid_q`` held at 0 finds no
-difference, which took 11 minutes 33 seconds. The same miter without that
-constraint gives a counterexample with ``wr_valid_q`` at 1, which shows that
-the check can fail.
+Rows in files under change
+--------------------------
 
-EQY gives no evidence for this row. On a two-register example it reports a
-change of reset value alone as equivalent even where the output shows the value
-during reset, with and without ``async2sync``. Its partition step on ``rhn_sf``
-with ``NumSets`` 16 also did not finish within 20 minutes. Because neither eqy nor mcy
-proved the row, it is waived with this reason, and the miter scripts are kept in
-``mutants/equiv/m06`` (run from the repository root with ``yosys -s``).
+A row is found by its old text, so it survives edits elsewhere in its file.
+The following rows sit in files that are being changed on other branches, and
+an edit of the line itself will report the row as ``GONE``: m04 to m06
+(``rhn_sf``, ``rhn_sf_bank``), m07 and m08 (``rhn_ingress_retry_queue``), m09
+(``rhn_ingress``), m10 to m16 (``rhn_flow``, ``rhn_flow_outcome``,
+``rhn_flow_engine``), m17 to m19 (``rhn_snoop``) and m30 (``rhn_cfg_regs``).
