@@ -1,12 +1,7 @@
 #!/usr/bin/env python3
-"""Write a copy of the RTL in which every row's line selects its faulty text on +MUTANT=m<n>.
-
-usage: mutants/schema.py TABLE SOURCE_DIR COPY_DIR ID...
-
-Each row is found by its old text, which must match exactly one line of its file once comments
-and indentation are removed. Rows that cannot be applied are printed as "<id> GONE <reason>" and
-the exit code is 3; everything else that goes wrong exits 1.
-"""
+# usage: mutants/schema.py table source_dir copy_dir [id...]
+#   copy of the RTL in which each row's line takes its new text under +MUTANT=m<n>; exits 3 when a
+#   row's old text does not match exactly one line, and 1 on any other failure
 
 import re
 import shutil
@@ -38,7 +33,7 @@ def balanced(text):
     return depth == 0
 
 
-# if and else if lines: the condition selects
+# if and else if lines
 def condition(old, new, number):
     pattern = re.compile(r"^((?:end\s+)?(?:else\s+)?if\s*\()(.*)(\)(?:\s*begin)?)$")
     old_match = pattern.match(old)
@@ -53,7 +48,7 @@ def condition(old, new, number):
     return f"{old_match.group(1)}{select(number)} ? ({new_cond}) : ({old_cond}){old_match.group(3)}"
 
 
-# continuous assignment on one line: the right-hand side selects
+# continuous assignment on one line
 def assignment(old, new, number):
     pattern = re.compile(r"^(assign\s+[^=]*[^=!<>]\s*=)(?!=)\s*(.*);$")
     old_match = pattern.match(old)
@@ -63,7 +58,7 @@ def assignment(old, new, number):
     return f"{old_match.group(1)} {select(number)} ? ({new_match.group(2)}) : ({old_match.group(2)});"
 
 
-# procedural statement on one line, case label included: the statement selects
+# procedural statement on one line, case label included
 def statement(old, new, number):
     label = re.compile(r"^([A-Za-z_]\w*(?:\s*,\s*[A-Za-z_]\w*)*\s*:\s+)(?!:)")
     target = re.compile(r"^[A-Za-z_][\w.]*(\[[^;]*?\])*(\.[A-Za-z_]\w*(\[[^;]*?\])*)*\s*(<=|=)(?!=)")
@@ -84,7 +79,7 @@ def statement(old, new, number):
     return f"{head}if {select(number)} {new} else {old}"
 
 
-# anything else, such as a continuation line: the smallest operand around the change selects
+# any other line, such as a continuation line, selects the smallest operand around the change
 def operand(old, new, number):
     prefix = 0
     while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
@@ -171,7 +166,7 @@ def declare(lines):
 
 def main():
     if len(sys.argv) < 4:
-        print(__doc__.strip().splitlines()[2], file=sys.stderr)
+        print("usage: mutants/schema.py table source_dir copy_dir [id...]", file=sys.stderr)
         return 1
     table, source, copy = Path(sys.argv[1]), Path(sys.argv[2]), Path(sys.argv[3])
     wanted = set(sys.argv[4:])
@@ -216,7 +211,7 @@ def main():
                 continue
             rule, text = schema(row["old"], row["new"], number)
             if text is None:
-                print(f"{row['id']} GONE no selectable form for the new text", file=sys.stdout)
+                print(f"{row['id']} GONE no selectable form for the new text")
                 gone = True
                 continue
             indent = re.match(r"^\s*", lines[found[0]]).group(0)
