@@ -231,7 +231,9 @@ Shares
 The hazard and filter shares were drawn first, when only their unit
 testbenches passed. The other six shares were drawn when the top-level
 testbench passed, over the logic lines of the RTL of that draw and the 24 rows
-and 11 control rows left.
+and 11 control rows left. Lines whose text occurs twice in their file were left
+out only from the second draw on, so the counts of hazard and sf are those of
+the first draw.
 
 .. list-table::
    :header-rows: 1
@@ -572,10 +574,14 @@ survivor.
      - The allocation writes ``update_invalidate`` into the plan, and the
        decision or the snoop outcome writes it again in every cycle that sets
        ``update_pend_q``. An UPDATE is sent only while ``update_pend_q`` is
-       set, so the value written at allocation is never read. The miter of
-       ``rhn_flow`` ran out of memory on the shared machine (3.5 GB) before ABC
-       started, so the row fails ``make mutants`` until the proof is run on a
-       larger machine.
+       set, so the value written at allocation is never read in the slice.
+       The miter of ``rhn_flow`` is not proved. With every port of
+       ``rhn_flow`` left free, ABC reports a difference in frame 4 even with
+       each data output masked by its valid. The free ports allow sequences
+       that the rest of the slice never produces, such as an allocation of a
+       live entry, and the trace has not been analysed. The row fails
+       ``make mutants`` until it is proved with the port rules of
+       ``rhn_flow`` as assumptions, or killed.
    * - m27
      - equivalent
      - ``beat_seen_q`` is read only for an entry whose ``home_pending_q`` is
@@ -586,7 +592,8 @@ survivor.
 the RTL and a copy with the row applied, both at a reduced size (``NumEntries``
 4 and, for ``rhn_mem_dmt``, ``WriteSlots`` 2), makes a Yosys miter of the unit
 that holds every reader of the changed register, and simulates one cycle of
-reset to take the reset state as the initial state. Registers without a reset
+reset to take the reset state as the initial state. For ``rhn_flow`` each data
+output is compared only while its valid is high. Registers without a reset
 start at 0 in both copies. Reset stays a free input, so it may be asserted
 again in any later cycle. ABC ``dprove`` then merges the registers that the two
 copies share by induction and proves that the miter output never rises. For
