@@ -577,11 +577,12 @@ survivor.
        set, so the value written at allocation is never read in the slice.
        The miter of ``rhn_flow`` is not proved. With every port of
        ``rhn_flow`` left free, ABC reports a difference in frame 4 even with
-       each data output masked by its valid. The free ports allow sequences
-       that the rest of the slice never produces, such as an allocation of a
-       live entry, and the trace has not been analysed. The row fails
-       ``make mutants`` until it is proved with the port rules of
-       ``rhn_flow`` as assumptions, or killed.
+       each data output masked by its valid. In its trace (``bmc3``, five
+       frames) entries are allocated in every cycle and snoop results arrive
+       for entries that have sent no snoop, which the rest of the slice never
+       produces. The trace was read only that far. The row fails ``make
+       mutants`` until it is proved with the port rules of ``rhn_flow`` as
+       assumptions, or killed.
    * - m27
      - equivalent
      - ``beat_seen_q`` is read only for an entry whose ``home_pending_q`` is
