@@ -32,7 +32,8 @@ Each test or run is followed by its status.
        sees the live entries and the insertion of its own cycle.
      - ``rhn_hazard`` unit test with back-to-back insertions and retirement
        in the compare cycle (passes), hazard exclusivity proof by k-induction
-       in ``make formal`` (passes), ``hazard_back_to_back`` and ``random_few_lines`` (planned)
+       in ``make formal`` (passes), ``hazard_back_to_back`` (passes),
+       ``random_few_lines`` (passes)
    * - R2
      - A filter victim leaves the filter before its BI is allocated. A request
        to the victim line becomes head in that window, misses, reads stale
@@ -44,7 +45,9 @@ Each test or run is followed by its status.
        live is not taken, and the allocation is replayed.
      - filter pipeline model in ``make model`` (passes), ``rhn_sf`` unit
        test with a live victim (passes), ``victim_window`` with a request to
-       the victim line in each cycle of the window (planned)
+       the victim line 0 to 13 cycles after the miss (passes),
+       ``victim_insert_same_cycle`` from 2 cycles before to 19 after
+       (passes)
    * - R3
      - PCrdGrant reservations drain the entries that back-invalidations
        need. Every allocating miss then replays and the slice deadlocks, and
@@ -54,8 +57,10 @@ Each test or run is followed by its status.
      - Three pools refilled in order at retirement: victim reserve (4),
        walker pool (20, only while a walk runs), general pool for accepts and
        grants.
-     - ``saturation_small_filter`` with every miss evicting (planned),
-       ``domain_exit_under_load`` with the exit cycles measured (planned)
+     - ``saturation_small_filter`` with nearly every miss evicting
+       (passes), ``victim_burst`` (passes),
+       ``domain_exit_under_load`` with the exit cycles measured
+       (passes)
    * - R4
      - Quiesce is set while a PCrdGrant is outstanding. The resend with
        AllowRetry = 0 would be retried, which the protocol forbids, or would
@@ -63,7 +68,8 @@ Each test or run is followed by its status.
      - serious
      - Under quiesce a resend that holds a reservation is still accepted.
        Idle also requires that no reservation is outstanding.
-     - ``quiesce_grant_resend`` (planned)
+     - ``quiesce_grant_resend`` (passes), second part of
+       ``quiesce`` (passes)
    * - R5
      - The filter RAM is not initialised after reset, so the first requests
        see random hits and victims (X in simulation).
@@ -71,9 +77,10 @@ Each test or run is followed by its status.
      - All sets are cleared after reset, the four banks in parallel, before
        the first RXREQ credit. The clusters' caches are reset or flushed with
        the slice.
-     - ``rhn_sf`` unit test of the clear (passes), ``reset_first_cycle`` and
-       ``reset_mid_traffic`` (planned), gate-level reset check from X in
-       ``make pnr`` (planned)
+     - ``rhn_sf`` unit test of the clear (passes), ``reset`` with an APB
+       read and an RXREQ flit in the first cycle after reset (passes),
+       ``reset_mid_traffic`` (passes). The gate-level reset
+       check from X is not built yet (see Known issues).
    * - R6
      - With a retry FIFO of requests, a requester with two retried requests
        gets its second grant before another retried requester gets its
@@ -81,8 +88,8 @@ Each test or run is followed by its status.
      - serious
      - One FIFO of requesters per class, each requester at most once, with
        an owed-credit counter per requester.
-     - ``retry_fairness`` (planned), fairness property in ``make formal``
-       at reduced sizes (passes)
+     - ``retry_fairness`` (passes), fairness property in
+       ``make formal`` at reduced sizes (passes)
    * - R7
      - The exit status bit clears while a victim BI created during the walk
        still snoops the exiting cluster. Firmware removes the cluster and the
@@ -90,7 +97,8 @@ Each test or run is followed by its status.
      - serious
      - At the end of the walk every live BI, walker or victim, is recorded,
        and the status bit clears only after all of them have retired.
-     - ``exit_victim_bi`` (planned)
+     - ``exit_victim_bi`` (passes), ``exit_victim``
+       (passes)
    * - R8
      - A WriteBack whose data will be dropped retires at CompDBIDResp. Its
        index is reused and the late CopyBackWrData lands in the new
@@ -99,8 +107,9 @@ Each test or run is followed by its status.
      - An entry retires only after every message it expects has arrived.
        Data or a response for a free entry is dropped, logged and asserted
        on.
-     - ``writeback_snoop_crossing`` with entry reuse under load, assertion
-       on arrivals for free entries (planned)
+     - ``writeback_snoop_crossing`` with entry reuse under load
+       (passes), ``errors`` with a response and data for
+       free entries (passes)
    * - R9
      - ReadUnique with DCT on a shared-dirty line with clean sharers. The
        owner forwards UD while an invalidation to another sharer is still
@@ -111,36 +120,41 @@ Each test or run is followed by its status.
        invalidations and returns CompData itself after the last response.
      - message protocol model in ``make model`` (passes),
        ``read_unique_sd_with_sharers_no_forward`` with TXSNP backpressure
-       (planned)
+       (passes)
    * - R10
      - Two memory writes to one line with different AXI IDs reach memory out
        of home order, so a later read returns the older value.
      - serious
      - The memory port holds every access to a line that has an uncompleted
        write or, on dmt, a DMT read without ReadReceipt.
-     - ``axi_write_order`` with a WriteBack and then a WriteNoSnp or
-       WriteUnique to the line and a reordering memory model (planned)
+     - ``mem_order_waiters`` on dmt, with a WriteBack held at the
+       subordinate and a WriteNoSnp behind it (passes). The axi
+       variant has no top-level testbench yet (see Known issues).
    * - R11
      - Under saturation every request is retried, and RetryAck and PCrdGrant
        sharing TXRSP with completions cap throughput at 0.40 to 0.44.
      - serious
      - RetryAck and PCrdGrant use their own TXRSP lane. The throughput test
        reports channel utilisation and the retried fraction.
-     - ``throughput_saturation`` (planned)
+     - ``throughput`` reports the utilisation of every channel and the
+       retried fraction at saturation (passes),
+       ``throughput_saturation`` (passes)
    * - R12
      - Checking the victim line against 64 live lines in the cycle after the
        RAM read takes about 3.3 ns against the 2.78 ns clock.
      - serious
      - The candidate way is picked in the compare stage, the one-line check
        runs in the next stage and the set is written in the stage after.
-     - ``make synth`` timing report at 360 MHz (planned)
+     - ``make synth VARIANT=dmt`` timing before placement at 360 MHz, no
+       negative slack (passes, figure in the README)
    * - R13
      - The throughput budget used 64 entries instead of the 60 usable, and
        the exit budget 40 entries where 36 were left.
      - minor
      - Budgets recomputed with 60 and 40 entries and the grant round trip.
-     - ``throughput_saturation`` and ``domain_exit_under_load`` report mean
-       occupancy (planned)
+     - ``throughput_saturation`` reports the mean tracker occupancy from
+       ``RHN_STATUS``.LIVE (passes), ``domain_exit_under_load``
+       reports the requesters' mean in-flight count (passes)
    * - R14
      - A memory write's TxnID is reused before the subordinate completes the
        write. The entry retires once its write data has been sent, its index
@@ -160,8 +174,8 @@ Each test or run is followed by its status.
        WriteBack of that line has completed, including after a RetryAck or a
        crossing snoop.
      - message protocol model in ``make model`` (passes),
-       ``evict_retried_then_read_shared`` and the testbench assertion at the
-       request port (planned)
+       ``evict_retried_then_read_shared`` with the testbench check of the
+       requester rule at the request port (passes)
    * - R16
      - Ordered reads served by snoops are observed out of order. An ordered
        read waiting behind another transaction gets ReadReceipt at once, the
@@ -184,7 +198,7 @@ Each test or run is followed by its status.
        next way.
      - filter pipeline model in ``make model`` (passes), ``rhn_sf`` unit
        test with an empty reserve (passes), ``victim_token_deadlock``
-       (planned)
+       (passes), ``victim_burst`` (passes)
    * - R18
      - Idle is reported while a PCrdGrant reservation or a memory write is
        outstanding. Firmware resets the slice and the write or the resend is
@@ -192,7 +206,8 @@ Each test or run is followed by its status.
      - serious
      - Idle also requires that no reservation is outstanding and that no
        memory access is pending.
-     - ``idle_with_mem_writes`` and ``quiesce_grant_resend`` (planned)
+     - ``idle_with_mem_writes`` (passes),
+       ``quiesce_grant_resend`` (passes)
    * - R19
      - The slice is reset in mid-traffic while the fabric still holds credits
        for it, and the credit counts on the two sides no longer agree, so
@@ -201,7 +216,8 @@ Each test or run is followed by its status.
      - Each port has a link-up handshake. While a link is down no flit is
        sent and both sides discard their credits. Credits are given afresh
        after the link comes up.
-     - ``reset_link_credits`` and ``reset_mid_traffic`` (planned)
+     - ``reset_link_credits`` (fails, see Known issues), ``reset_mid_traffic``
+       (passes)
    * - P1
      - Two allocating misses to one set in consecutive cycles pick the same
        invalid way. The first writes it while the second is in the check
@@ -213,7 +229,7 @@ Each test or run is followed by its status.
        the same cycle.
      - filter pipeline model in ``make model`` (passes), ``rhn_sf`` unit
        test of the bypass (passes), ``alloc_same_way_back_to_back``
-       (planned)
+       (passes)
    * - P2
      - A request to the victim line is accepted in the cycle of the victim
        check, which compares only the live rows and the previous insertion.
@@ -223,4 +239,4 @@ Each test or run is followed by its status.
      - serious
      - The victim check covers the insertion of its own cycle.
      - filter pipeline model in ``make model`` (passes),
-       ``victim_insert_same_cycle`` (planned)
+       ``victim_insert_same_cycle`` (passes)

@@ -38,6 +38,13 @@ Failing tests
      - passes in the last run (reported as XPASS) and stays listed until it has passed on more seeds; one
        entry was still live at a single RHN_STATUS read after the late SnpRespFwded; the test now polls
        for 200 cycles and is listed until it has passed
+   * - config_toggle_under_traffic
+     - Fails on seeds 1 to 3. A resend from I/O requester 16 whose RXREQ credit came back two cycles after the
+       access cycle of a write setting its ``RHN_DMT_EN`` bit was served by a home read, where the model
+       expected the new value and a direct read. The first error in each seed is of this kind and the rest
+       follow from it. Either the slice takes the configuration one cycle later than the Configuration
+       snapshot section states, or the RXREQ credit comes back two cycles after acceptance rather than one.
+       The specification does not give that latency, so the two cannot be told apart at the ports.
    * - reset_link_credits
      - After a slice reset with link toggles in mid-traffic and the drain that follows, RHN_STATUS reads
        0x00000000: not idle, with no live entry and no grant pending. The test passed on the RTL before the
@@ -68,6 +75,9 @@ Missing features and checks
      - Only the hazard and filter shares (six rows) are drawn and run. The other units are exercised only by the
        top-level testbench, whose build takes about five minutes a row, so their 24 rows would need about two
        hours of continuous integration.
+   * - Gate-level reset check
+     - The check that the synthesized netlist leaves reset from X with every control output known is not yet
+       part of ``make pnr``, so the design review's reset finding is covered in simulation only.
    * - Rumur message model scope
      - The default ``make model`` run leaves out ReadOnceCleanInvalid, WriteUnique, CleanShared, CleanInvalid and
        MakeInvalid, which were checked only with two clusters, and it runs close to the five-minute limit.
@@ -91,9 +101,11 @@ Weaknesses
    * - Acceptance of a request
      - The testbench takes a request as accepted when no RetryAck followed within eight cycles of its credit
        return. The specification gives no bound on the RetryAck latency.
-   * - Configuration writes in the testbench
-     - Requests are held around each APB write, so no request is accepted in the cycles next to a
-       configuration change.
+   * - Acceptance cycle at the request port
+     - The specification does not say in which cycle the RXREQ credit of a request comes back relative to its
+       acceptance. config_toggle_under_traffic takes the credit as given in the cycle after acceptance, so a
+       request whose credit returns in the cycle after a write's access cycle keeps the old value. The other
+       tests hold requests around each configuration write, so they do not depend on this cycle.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.
    * - Unregistered link-up input
