@@ -15,11 +15,11 @@ Missed targets
    * - Item
      - Reason
    * - Coverage cover points
-     - ``make coverage`` measured 97.0% of lines and 96.7% of branches, but the branches of rhn_cfg reach
-       89.8% and 10 of the 49 cover points are not hit (walk changes merged or queued during a walk, a refused
-       way disable, two errors in one cycle, a tail retiring inside a chain, contested probes, back-to-back
-       victims, a replay on an empty reserve, a chain of two waiters in the memory ordering table). The target
-       fails, so it is not yet part of continuous integration.
+     - ``make coverage VARIANT=dmt`` measured 97.1% of lines and 97.6% of branches, every unit at 90% or more
+       (the branches of rhn_hazard at 90.0%). 45 of the 49 cover points are hit. The four that are not (two
+       errors from the flow engines in one cycle, a tail retiring inside a hazard chain, a chain of two waiters
+       in the memory ordering table, and a dropped snoop response with an error) are listed with their reasons
+       in ``dv/cov/known_miss.txt``. Coverage is not yet part of continuous integration.
    * - Domain exit margin
      - ``make test VARIANT=dmt TEST=domain_exit_under_load`` passes on seeds 1 to 3 with 19,593 to 19,929
        cycles against 20,000 and 71 to 72% against 70%. Another seed may fail it. The single request port from
@@ -39,12 +39,14 @@ Failing tests
        entry was still live at a single RHN_STATUS read after the late SnpRespFwded; the test now polls
        for 200 cycles and is listed until it has passed
    * - config_toggle_under_traffic
-     - Fails on seeds 1 to 3. A resend from I/O requester 16 whose RXREQ credit came back two cycles after the
-       access cycle of a write setting its ``RHN_DMT_EN`` bit was served by a home read, where the model
-       expected the new value and a direct read. The first error in each seed is of this kind and the rest
-       follow from it. Either the slice takes the configuration one cycle later than the Configuration
-       snapshot section states, or the RXREQ credit comes back two cycles after acceptance rather than one.
-       The specification does not give that latency, so the two cannot be told apart at the ports.
+     - Fails on seeds 1 to 3. In seeds 1 and 2 the first error is a resend (I/O requester 16, cluster 15) whose
+       RXREQ credit came back at most two cycles after the access cycle of a write setting its ``RHN_DMT_EN``
+       bit. The slice served it by a home read, and the model, which had taken the new value, expected a
+       direct read. In seed 3 the first error is an I/O ReadOnce served by a direct read where the model
+       expected a home read, not yet traced to its write. Later errors follow from the first. Either the slice
+       takes the configuration a cycle later than the Configuration snapshot section states, or the RXREQ
+       credit comes back two cycles after acceptance rather than one. The specification does not give that
+       latency, so the two cannot be told apart at the ports.
    * - reset_link_credits
      - After a slice reset with link toggles in mid-traffic and the drain that follows, RHN_STATUS reads
        0x00000000: not idle, with no live entry and no grant pending. The test passed on the RTL before the
