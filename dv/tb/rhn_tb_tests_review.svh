@@ -47,7 +47,7 @@ task automatic apb_write_response(logic [11:0] addr, logic [31:0] data, output b
   pwrite <= 1'b0;
 endtask
 
-// R1: requests to one line in consecutive cycles, and a second request arriving as the first retires
+// requests to one line in consecutive cycles, and a second request arriving as the first retires
 task automatic test_hazard_back_to_back();
   set_config(AllRequesters, AllRequesters);
 
@@ -110,7 +110,7 @@ task automatic test_hazard_back_to_back();
   slow_memory(80, 160);
 endtask
 
-// R1: random traffic from every requester on four lines
+// random traffic from every requester on four lines
 task automatic test_random_few_lines();
   for (int i = 0; i < 4; i++) env.lines.push_back(line_of(4300 + i * 3));
   for (int i = 0; i < 2; i++) env.io_lines.push_back(line_of(4320 + i));
@@ -136,7 +136,7 @@ task automatic test_random_few_lines();
   if (env.completed < 400) fail($sformatf("only %0d requests completed on four lines", env.completed));
 endtask
 
-// R2 and P2: a request to the candidate victim line offered in each cycle around the allocating miss
+// a request to the candidate victim line offered in each cycle around the allocating miss
 task automatic test_victim_insert_same_cycle();
   int pointer[4] = '{0, 0, 0, 0};
   int ahead = 0;
@@ -187,7 +187,7 @@ task automatic test_victim_insert_same_cycle();
   if (ahead == 0 || behind == 0) fail("the offsets did not straddle the victim check");
 endtask
 
-// R3: four sets holding far more lines than ways under saturation, so nearly every allocating miss evicts
+// four sets holding far more lines than ways under saturation, so nearly every allocating miss evicts
 task automatic test_saturation_small_filter();
   longint done_mark;
   int victims = rhn_dpi_path_count(PathVictimBi);
@@ -257,7 +257,7 @@ task automatic watch_lane1();
   end
 endtask
 
-// R6: both classes saturate the tracker, each requester with several requests retried at once
+// both classes saturate the tracker, each requester with several requests retried at once
 task automatic test_retry_fairness();
   int index = 0;
   set_config(AllRequesters, AllRequesters);
@@ -356,7 +356,7 @@ task automatic test_quiesce_grant_resend();
   slow_memory(80, 160);
 endtask
 
-// R5 and R19: reset under saturation with a walk running, then an APB write and an RXREQ flit in the first cycle
+// reset under saturation with a walk running, then an APB write and an RXREQ flit in the first cycle
 task automatic test_reset_mid_traffic();
   logic [31:0] value;
   for (int i = 0; i < 256; i++) env.lines.push_back(line_of(6000 + i * 13));
@@ -453,7 +453,7 @@ task automatic test_reset_mid_traffic();
   expect_state(3, line_of(6000), CacheStUc);
 endtask
 
-// R7: a victim BI of a line held by the exiting cluster, created while the walk runs and kept live past its end
+// a victim BI of a line held by the exiting cluster, created while the walk runs and kept live past its end
 task automatic test_exit_victim_bi();
   longint victim = line_of(int'(NumSets) + 1000);
   longint start;
@@ -505,7 +505,7 @@ task automatic test_exit_victim_bi();
   request_wait(5, ReqReadShared, victim);
 endtask
 
-// R11 and R13: the throughput load at saturation, with tracker occupancy read from RHN_STATUS.LIVE
+// the throughput load at saturation, with tracker occupancy read from RHN_STATUS.LIVE
 task automatic test_throughput_saturation();
   real rate;
   longint done;
@@ -536,7 +536,7 @@ task automatic test_throughput_saturation();
   wait_quiet();
 endtask
 
-// configuration snapshot: RHN_DCT_EN and RHN_DMT_EN written under traffic with no request held back
+// RHN_DCT_EN and RHN_DMT_EN written under traffic with no request held back
 task automatic watch_pops();
   while (monitor_on) begin
     @(posedge clk);
@@ -676,7 +676,7 @@ task automatic test_walk_changes();
   request_wait(4, ReqReadUnique, line_of(7420));
 endtask
 
-// two errors in one cycle: the log keeps one of them whole and sets OVERFLOW
+// two errors in one cycle, of which the log keeps one whole and sets OVERFLOW
 task automatic test_errors_same_cycle();
   logic [31:0] status;
   logic [31:0] info;
@@ -787,7 +787,7 @@ task automatic test_mem_order_waiters();
   end
 endtask
 
-// P1: two or three allocating misses to one set in consecutive cycles, with 0 to 15 ways already valid
+// two or three allocating misses to one set in consecutive cycles, with 0 to 15 ways already valid
 task automatic test_alloc_same_way_back_to_back();
   set_config(AllRequesters, AllRequesters);
   for (int filled = 0; filled < 16; filled++) begin
