@@ -69,8 +69,9 @@ response to the request before then also shows that it was accepted, and so
 does a forwarding snoop or a DMT read that names it. An earlier request to the
 line that is not yet known to be accepted is then expected to be retried. The
 model copies the requester's DCT and DMT enables and the way-enable mask
-into the transaction when its credit comes back, and a register write is
-given to the model just after the edge that ends its access cycle. The
+into the transaction when its credit comes back. The credit is taken as
+returned in the cycle after acceptance, so config_toggle_under_traffic gives
+a register write to the model one cycle after its access cycle ends. The
 model then predicts, from
 the grant table and the snoop responses the caches give, every snoop, memory
 request, response and data beat of each transaction, with its opcode, target,
@@ -413,11 +414,9 @@ Tests
      - exit waiting for a victim BI
    * - config_toggle_under_traffic
      - 400 writes to ``RHN_DCT_EN`` and ``RHN_DMT_EN`` under random traffic
-       with no request held back. The model takes each request's enables
-       from the configuration in force in the cycle its RXREQ credit comes
-       back, which is the cycle of acceptance, with a write effective from
-       the cycle after its access cycle. At least 10 requests must be
-       accepted in the access cycle of a write and 10 in the cycle after.
+       with no request held back, checked by the model as described above.
+       At least 10 requests must be accepted in the access cycle of a write
+       and 10 in the cycle after.
      - snapshot at the write boundary
    * - throughput_saturation
      - The throughput load with ``RHN_STATUS``.LIVE polled during the
