@@ -15,11 +15,11 @@ Missed targets
    * - Item
      - Reason
    * - Coverage cover points
-     - ``make coverage`` measured 97.0% of lines and 96.7% of branches, but the branches of rhn_cfg reach
-       89.8% and 10 of the 49 cover points are not hit (walk changes merged or queued during a walk, a refused
-       way disable, two errors in one cycle, a tail retiring inside a chain, contested probes, back-to-back
-       victims, a replay on an empty reserve, a chain of two waiters in the memory ordering table). The target
-       fails, so it is not yet part of continuous integration.
+     - ``make coverage VARIANT=dmt`` measured 97.1% of lines and 97.6% of branches, every unit at 90% or more
+       (the branches of rhn_hazard at 90.0%). 45 of the 49 cover points are hit. The four that are not (two
+       errors from the flow engines in one cycle, a tail retiring inside a hazard chain, a chain of two waiters
+       in the memory ordering table, and a dropped snoop response with an error) are listed with their reasons
+       in ``dv/cov/known_miss.txt``. Coverage is not yet part of continuous integration.
    * - Domain exit margin
      - ``make test VARIANT=dmt TEST=domain_exit_under_load`` passes on seeds 1 to 3 with 19,593 to 19,929
        cycles against 20,000 and 71 to 72% against 70%. Another seed may fail it. The single request port from
@@ -34,6 +34,15 @@ Failing tests
 
    * - Test
      - Reason
+   * - config_toggle_under_traffic
+     - Fails on seeds 1 to 3. In seeds 1 and 2 the first error is a resend (I/O requester 16, cluster 15) whose
+       RXREQ credit came back at most two cycles after the access cycle of a write setting its ``RHN_DMT_EN``
+       bit. The slice served it by a home read, and the model, which had taken the new value, expected a
+       direct read. In seed 3 the first error is an I/O ReadOnce served by a direct read where the model
+       expected a home read, not yet traced to its write. Later errors follow from the first. Either the slice
+       takes the configuration a cycle later than the Configuration snapshot section states, or the RXREQ
+       credit comes back two cycles after acceptance rather than one. The specification does not give that
+       latency, so the two cannot be told apart at the ports.
 
 Missing features and checks
 ---------------------------
@@ -66,6 +75,9 @@ Missing features and checks
        by eqy or mcy. m27 is proved equivalent by a Yosys miter with ABC at a reduced size, not by eqy.
    * - Mutants on the axi variant
      - No row fell on ``rhn_mem_axi``, so ``make mutants`` builds no axi testbench and has not run one.
+   * - Gate-level reset check
+     - The check that the synthesized netlist leaves reset from X with every control output known is not yet
+       part of ``make pnr``, so the design review's reset finding is covered in simulation only.
    * - Rumur message model scope
      - The default ``make model`` run leaves out ReadOnceCleanInvalid, WriteUnique, CleanShared, CleanInvalid and
        MakeInvalid, which were checked only with two clusters, and it runs close to the five-minute limit.
@@ -90,6 +102,11 @@ Weaknesses
    * - Configuration writes in the testbench
      - Requests are held around each APB write, so no request is accepted in the cycles next to a
        configuration change.
+   * - Acceptance cycle at the request port
+     - The specification does not say in which cycle the RXREQ credit of a request comes back relative to its
+       acceptance. config_toggle_under_traffic takes the credit as given in the cycle after acceptance, so a
+       request whose credit returns in the cycle after a write's access cycle keeps the old value. The other
+       tests hold requests around each configuration write, so they do not depend on this cycle.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.
    * - RetryAck bound under lane 1 backpressure
