@@ -20,10 +20,12 @@ Missed targets
        way disable, two errors in one cycle, a tail retiring inside a chain, contested probes, back-to-back
        victims, a replay on an empty reserve, a chain of two waiters in the memory ordering table). The target
        fails, so it is not yet part of continuous integration.
-   * - Domain exit margin
-     - ``make test VARIANT=dmt TEST=domain_exit_under_load`` passes on seeds 1 to 3 with 19,593 to 19,929
-       cycles against 20,000 and 71 to 72% against 70%. Another seed may fail it. The single request port from
-       the flow engines to the filter (about 8.6 waiting entries) slows the walker's back-invalidations.
+   * - Throughput of the other requesters during a domain exit
+     - ``make test VARIANT=dmt TEST=domain_exit_under_load`` on seeds 1 to 5 keeps 62 to 63% of the
+       sustained figure against 70%, while the exit of a cluster holding 4,000 lines, 30% of them dirty,
+       takes 14,730 to 15,537 cycles against 20,000. During the exit the mean life of a writeback entry
+       rises from about 30 to about 175 cycles, and that accounts for most of the loss. The cause has not
+       been found. The filter ports are not it, since their mean waits stay at 2 to 4 cycles.
 
 Failing tests
 -------------
@@ -38,6 +40,8 @@ Failing tests
      - passes in the last run (reported as XPASS) and stays listed until it has passed on more seeds; one
        entry was still live at a single RHN_STATUS read after the late SnpRespFwded; the test now polls
        for 200 cycles and is listed until it has passed
+   * - domain_exit_under_load
+     - Fails on the 70% figure for the other requesters, as listed under missed targets.
    * - reset_link_credits
      - After a slice reset with link toggles in mid-traffic and the drain that follows, RHN_STATUS reads
        0x00000000: not idle, with no live entry and no grant pending. The test passed on the RTL before the

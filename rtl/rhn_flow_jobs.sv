@@ -178,6 +178,11 @@ module rhn_flow_jobs
   logic           update_pick_allocate;
   logic           update_pick_sent;
   entry_mask_t    update_busy;
+  entry_mask_t    walk_bi;
+  entry_mask_t    lookup_want;
+  entry_mask_t    update_want;
+  entry_mask_t    lookup_req;
+  entry_mask_t    update_req;
   entry_id_t      snp_pick_entry;
   snp_job_t       snp_pick_job;
   logic           snp_pick_sent;
@@ -260,6 +265,19 @@ module rhn_flow_jobs
           state: '0
       };
 
+  // Walker BIs take a filter port only when no other entry waits for it, so a
+  // domain exit does not crowd the other requesters out of the filter.
+  always_comb begin
+    for (int unsigned entry = 0; entry < MaxEntries; entry++) begin
+      walk_bi[entry] = table_i[entry].kind == AllocWalkBi;
+    end
+  end
+
+  assign lookup_want = sf_pend_i & lookup_pend_i & head_i & live_i;
+  assign update_want = sf_pend_i & ~lookup_pend_i & head_i & live_i;
+  assign lookup_req  = (lookup_want & ~walk_bi) != '0 ? lookup_want & ~walk_bi : lookup_want;
+  assign update_req  = (update_want & ~walk_bi) != '0 ? update_want & ~walk_bi : update_want;
+
   always_comb begin
     lookup_pick = table_i[lookup_pick_entry];
     lookup_pick_allocate = lookup_pick.kind == AllocRequest &&
@@ -283,7 +301,7 @@ module rhn_flow_jobs
   ) u_lookup_queue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .req_i           (sf_pend_i & lookup_pend_i & head_i & live_i),
+      .req_i           (lookup_req),
       .pick_entry_o    (lookup_pick_entry),
       .pick_job_i      (lookup_pick_req),
       .pick_sent_o     (lookup_pick_sent),
@@ -325,7 +343,7 @@ module rhn_flow_jobs
   ) u_update_queue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .req_i           (sf_pend_i & ~lookup_pend_i & head_i & live_i),
+      .req_i           (update_req),
       .pick_entry_o    (update_pick_entry),
       .pick_job_i      (update_pick_req),
       .pick_sent_o     (update_pick_sent),

@@ -155,7 +155,10 @@ takes the entries whose pending filter job is a LOOKUP and drives
 filter job is an UPDATE or an SfAllocate and drives ``sf_update_valid_o``.
 An entry has at most one filter job pending, because its SfAllocate follows a
 replay report and its UPDATE follows its lookup result and the done event of
-its allocation, so an entry is never held by both queues.
+its allocation, so an entry is never held by both queues. Walker BI entries
+take part in the pick of a filter queue only when no other entry waits for
+it. A domain exit can otherwise fill both ports with walker BIs and lengthen
+the lives of the other requesters' entries.
 
 No 64-way arbitration or index decode sits behind a RAM read or a CAM compare.
 The decision stage follows ``sf_res_i``, which ``rhn_sf`` registers, and the

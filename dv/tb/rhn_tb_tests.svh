@@ -765,7 +765,9 @@ task automatic test_throughput();
   mix_load(0, 4096);
   traffic_on = 1;
   wait_cycles(3000);
+  rhn_tb_probe_pkg::clear();
   measure_window(10000, rate, done, retries, requests);
+  rhn_tb_probe_pkg::report();
   traffic_on = 0;
   $display("tb: sustained throughput %0.3f line transactions a cycle, target 0.45", rate);
   if (rate < 0.45) fail($sformatf("sustained throughput %0.3f is below the target of 0.45", rate));
@@ -781,25 +783,46 @@ task automatic test_domain_exit_under_load();
   longint requests;
   longint taken;
   int held_lines = 0;
+  int dirty_lines = 0;
+  real dirty_share;
   if (!$value$plusargs("EXIT_LINES=%d", held_lines)) held_lines = 4000;
   set_config(AllRequesters, AllRequesters);
   env.requester[5].max_outstanding = 32;
+
+  // three lines in ten are taken unique and written, so their BIs carry data to memory
   for (int i = 0; i < held_lines; i++) begin
     while (env.requester[5].outstanding >= 32) @(posedge clk);
-    request(5, ReqReadShared, line_of(20000 + i));
+    request(5, i % 10 < 3 ? ReqReadUnique : ReqReadShared, line_of(20000 + i));
   end
   wait_quiet();
+  for (int i = 0; i < held_lines; i++) begin
+    int state = env.requester[5].get_state(line_of(20000 + i));
+    if (state == CacheStUc) store_random(5, line_of(20000 + i));
+    state = env.requester[5].get_state(line_of(20000 + i));
+    if (state == CacheStUd || state == CacheStSd) dirty_lines++;
+  end
+  dirty_share = held_lines ? real'(dirty_lines) / real'(held_lines) : 0.0;
+  $display("tb: exiting cluster holds %0d lines, %0d of them dirty (%0.0f%%)", held_lines, dirty_lines,
+           100.0 * dirty_share);
+  if (dirty_share < 0.25) fail($sformatf("only %0.0f%% of the exiting cluster's lines are dirty, at least 25%% needed",
+                                         100.0 * dirty_share));
+
   mix_load(0, 4096);
   env.requester[5].max_outstanding = 0;
   traffic_on = 1;
   wait_cycles(2000);
+  rhn_tb_probe_pkg::clear();
   measure_window(6000, sustained, done, retries, requests);
+  rhn_tb_probe_pkg::report();
   domain_exit(5);
   begin
     longint start = cycle;
     longint done_start = env.completed;
+    rhn_tb_probe_pkg::clear();
     wait_status_clear(RegDomainStatus, 32'h1 << 5, 60000, taken);
     during = real'(env.completed - done_start) / real'(cycle - start);
+    $display("tb: during the exit:");
+    rhn_tb_probe_pkg::report();
   end
   traffic_on = 0;
   $display("tb: exit of a cluster holding %0d lines took %0d cycles (target 20000); others kept %0.3f a cycle, %0.0f%% of %0.3f",

@@ -22,7 +22,7 @@ TESTS := smoke read_home read_sep read_dmt read_dmt_sep forward snoop_data make_
 RANDOM_TESTS := random random_small
 RANDOM_SEEDS := 1 2 3
 
-TB_SOURCES := $(TB_DIR)/rhn_tb_pkg.sv $(TB_DIR)/rhn_tb.sv
+TB_SOURCES := $(TB_DIR)/rhn_tb_flow_probe.sv $(TB_DIR)/rhn_tb_pkg.sv $(TB_DIR)/rhn_tb.sv
 TB_INCLUDES := $(TB_DIR)/rhn_tb_tests.svh
 MODEL_SOURCES := $(MODEL_DIR)/rhn_model.c $(MODEL_DIR)/rhn_dpi.c $(MODEL_DIR)/rhn_model.h
 

@@ -67,9 +67,9 @@ make lint test elab mutants
 | figure | target | measured | make target |
 |---|---|---|---|
 | request in to memory read or forwarding snoop out, unloaded | at most 8 cycles | 8 cycles | make test VARIANT=dmt TEST=latency |
-| sustained throughput, line transactions a cycle | at least 0.45 | 0.464 (seeds 2 and 3: 0.468, 0.464) | make test VARIANT=dmt TEST=throughput |
-| domain exit of a cluster holding 4,000 lines | within 20,000 cycles | 19,593 to 19,929 cycles (seeds 1 to 3) | make test VARIANT=dmt TEST=domain_exit_under_load |
-| other requesters during the exit | at least 70% of the sustained figure | 71 to 72% | make test VARIANT=dmt TEST=domain_exit_under_load |
+| sustained throughput, line transactions a cycle | at least 0.45 | 0.467 to 0.476 (seeds 1 to 5) | make test VARIANT=dmt TEST=throughput |
+| domain exit of a cluster holding 4,000 lines, 30% dirty | within 20,000 cycles | 14,730 to 15,537 cycles (seeds 1 to 5) | make test VARIANT=dmt TEST=domain_exit_under_load |
+| other requesters during the exit | at least 70% of the sustained figure | 62 to 63%, missed | make test VARIANT=dmt TEST=domain_exit_under_load |
 | line and branch coverage | 90% each | 97.0% lines, 96.7% branches (cfg branches 89.8%) | make formal | SymbiYosys proofs at reduced sizes, then the same properties as SVA under Verilator |
 | make coverage |
 | full-size synthesis, rhn_top_dmt, slow corner before placement | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | make synth VARIANT=dmt |
