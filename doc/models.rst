@@ -24,11 +24,11 @@ fails the target.
    * - Filter pipeline, two request ports
      - ``model/rhn_pipeline.m``
      - 462,151
-     - 1 min 38 s
+     - 1 min 27 s to 1 min 38 s on 2 threads
    * - Filter pipeline, one request port (``REQUEST_PORTS`` = 1)
      - ``model/rhn_pipeline.m``
      - 394,608
-     - 1 min 43 s
+     - 1 min 43 s to 2 min 4 s, not part of ``make model``
 
 Message protocol model
 ----------------------
