@@ -20,10 +20,12 @@ Missed targets
        errors from the flow engines in one cycle, a tail retiring inside a hazard chain, a chain of two waiters
        in the memory ordering table, and a dropped snoop response with an error) are listed with their reasons
        in ``dv/cov/known_miss.txt``. Coverage is not yet part of continuous integration.
-   * - Domain exit margin
-     - ``make test VARIANT=dmt TEST=domain_exit_under_load`` passes on seeds 1 to 3 with 19,593 to 19,929
-       cycles against 20,000 and 71 to 72% against 70%. Another seed may fail it. The single request port from
-       the flow engines to the filter (about 8.6 waiting entries) slows the walker's back-invalidations.
+   * - Throughput of the other requesters during a domain exit
+     - ``make test VARIANT=dmt TEST=domain_exit_under_load`` on seeds 1 to 5 keeps 62 to 63% of the
+       sustained figure against 70%, while the exit of a cluster holding 4,000 lines, 30% of them dirty,
+       takes 14,730 to 15,537 cycles against 20,000. During the exit the mean life of a writeback entry
+       rises from about 30 to about 175 cycles, and that accounts for most of the loss. The cause has not
+       been found. The filter ports are not it, since their mean waits stay at 2 to 4 cycles.
 
 Failing tests
 -------------

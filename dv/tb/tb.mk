@@ -40,7 +40,7 @@ TESTS := $(filter-out $(OTHER_ONLY_$(VARIANT)),$(TESTS))
 
 DEFINES_axi := +define+RHN_AXI
 
-TB_SOURCES := $(TB_DIR)/rhn_tb_pkg.sv $(TB_DIR)/rhn_tb.sv
+TB_SOURCES := $(TB_DIR)/rhn_tb_flow_probe.sv $(TB_DIR)/rhn_tb_pkg.sv $(TB_DIR)/rhn_tb.sv
 TB_INCLUDES := $(wildcard $(TB_DIR)/*.svh)
 MODEL_SOURCES := $(MODEL_DIR)/rhn_model.c $(MODEL_DIR)/rhn_dpi.c $(MODEL_DIR)/rhn_model.h
 
