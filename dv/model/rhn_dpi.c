@@ -74,6 +74,8 @@ void rhn_dpi_rxreq(int tgt, int src, int txn_id, int opcode, long long addr, int
 
 void rhn_dpi_rxreq_popped(long long cycle) { rhn_model_rxreq_popped((uint64_t)cycle); }
 
+void rhn_dpi_data_undefined(int entry) { rhn_model_data_undefined(entry); }
+
 /* direction: 0 into the slice, 1 out of the slice */
 void rhn_dpi_rsp(int direction, int lane, int tgt, int src, int txn_id, int opcode, int resp_err, int resp,
                  int fwd_state, int dbid, int p_crd_type) {

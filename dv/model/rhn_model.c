@@ -100,6 +100,8 @@ struct txn {
   uint64_t lane1_at_pop;
   int credit_cycles;
   int window_closed;
+  txn_t *fnext; /* fairness still to be checked */
+  int data_undefined;
   int fifo_waiting;
   long class_grants_seen;
   int quiesce_seen;
@@ -197,7 +199,9 @@ static txn_t *pending_alloc[256];
 static int pending_allocs;
 static txn_t *pop_head, *pop_tail;
 static txn_t *window_head, *window_tail;
+static txn_t *fair_head;
 static uint64_t lane1_flits;
+static uint64_t lane1_flits_seen;
 static memw_t *sn_writes[256];
 static rhn_sndat_t early_data[256][2];
 static int early_beats[256];
@@ -1239,13 +1243,32 @@ void rhn_model_rxreq_popped(uint64_t cycle) {
 }
 
 static void confirm(txn_t *t) {
-  int cls = is_cluster(t->src) ? 0 : 1;
   t->confirmed = 1;
   if (t->allow_retry && t->quiesce_seen && csr.quiesce)
     fail("%s was accepted while RHN_QUIESCE was set", txn_name(t));
-  if (t->allow_retry && t->fifo_waiting && fifo_len[cls] > 0 && class_grants[cls] == t->class_grants_seen)
-    fail("%s was accepted while a retried requester of its class was waiting", txn_name(t));
+  if (t->allow_retry && t->fifo_waiting) {
+    t->fnext = fair_head;
+    fair_head = t;
+  }
   if (line_head(t->ln) == t) activate(t);
+}
+
+/* A grant decided before a request was accepted can still wait behind RetryAcks on lane 1, so the class FIFO
+   is checked only once lane 1 has drained after the acceptance. */
+static void check_fairness(uint64_t cycle, int lane1_idle) {
+  txn_t *t, *next, **link = &fair_head;
+  for (t = fair_head; t; t = next) {
+    int cls = is_cluster(t->src) ? 0 : 1;
+    next = t->fnext;
+    if (!lane1_idle || t->popped_at + RHN_RETRY_ACK_CYCLES > cycle) {
+      link = &t->fnext;
+      continue;
+    }
+    if (!t->retried && fifo_len[cls] > 0 && class_grants[cls] == t->class_grants_seen)
+      fail("%s was accepted while a retried requester of its class was waiting", txn_name(t));
+    *link = next;
+    t->fnext = NULL;
+  }
 }
 
 static void retry_allocations(void) {
@@ -1289,10 +1312,16 @@ void rhn_model_tick(uint64_t cycle, int lane1_credit) {
     t->wnext = NULL;
   }
   *link = NULL;
+  check_fairness(cycle, lane1_credit && lane1_flits == lane1_flits_seen);
+  lane1_flits_seen = lane1_flits;
   for (t = unact_head; t; t = next) {
     next = t->unext;
     if (t->confirmed && !t->activated && line_head(t->ln) == t) activate(t);
   }
+}
+
+void rhn_model_data_undefined(int entry) {
+  if (entry >= 0 && entry < 256 && by_entry[entry]) by_entry[entry]->data_undefined = 1;
 }
 
 /* takes back the plan of a transaction that has sent nothing, or returns 0 when it cannot */
@@ -1695,7 +1724,7 @@ void rhn_model_txdat(const rhn_dat_t *dat) {
   if (dat->resp_err != (t->data_err ? RHN_ERR_DERR : RHN_ERR_OK))
     fail("%s: data resp_err %d, expected %d", txn_name(t), dat->resp_err, t->data_err ? RHN_ERR_DERR : RHN_ERR_OK);
   if (dat->be != 0xffffffffu) fail("%s: data be 0x%08x", txn_name(t), dat->be);
-  diff = t->data_err ? -1 : first_diff(dat->data, &t->dat_val[beat * 32], 0xffffffffu);
+  diff = t->data_err || t->data_undefined ? -1 : first_diff(dat->data, &t->dat_val[beat * 32], 0xffffffffu);
   if (diff >= 0 && t->dat_ready)
     fail("%s: data beat %d byte %d is 0x%02x, expected 0x%02x", txn_name(t), beat, diff, dat->data[diff],
          t->dat_val[beat * 32 + diff]);
@@ -2122,6 +2151,7 @@ void rhn_model_reset(void) {
   unact_head = unact_tail = NULL;
   pop_head = pop_tail = NULL;
   window_head = window_tail = NULL;
+  fair_head = NULL;
   pending_allocs = 0;
   exit_walking = disable_walking = exit_pending = 0;
   memset(early_beats, 0, sizeof(early_beats));

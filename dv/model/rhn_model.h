@@ -168,6 +168,8 @@ void rhn_model_rxrsp(const rhn_rsp_t *rsp);
 void rhn_model_rxdat(const rhn_dat_t *dat);
 void rhn_model_sn_rxrsp(const rhn_snrsp_t *rsp);
 void rhn_model_sn_rxdat(const rhn_sndat_t *dat);
+/* the entry took data it did not expect, so the line data it sends later is not checked */
+void rhn_model_data_undefined(int entry);
 
 /* messages out of the slice */
 void rhn_model_txsnp(const rhn_snp_t *snp);

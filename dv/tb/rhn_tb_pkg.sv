@@ -18,6 +18,7 @@ package rhn_tb_pkg;
                                              input longint addr, input int order, input int allow_retry,
                                              input int p_crd_type, input int exp_comp_ack);
   import "DPI-C" function void rhn_dpi_rxreq_popped(input longint cycle);
+  import "DPI-C" function void rhn_dpi_data_undefined(input int entry);
   import "DPI-C" function void rhn_dpi_rsp(input int direction, input int lane, input int tgt, input int src,
                                            input int txn_id, input int opcode, input int resp_err,
                                            input int resp, input int fwd_state, input int dbid,

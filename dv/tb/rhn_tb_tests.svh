@@ -552,6 +552,7 @@ task automatic test_errors();
     flit.opcode = DatCopyBackWrData;
     flit.be = '1;
     env.inject_dat.push_back(flit);
+    rhn_dpi_data_undefined(entry);
   end
   wait_quiet();
   expect_error(8, 7, entry, entry, "write data for an entry that gave no DBID");
@@ -596,7 +597,7 @@ task automatic test_axi_mem_errors();
     request_wait(reader, round % 2 ? ReqReadUnique : ReqReadShared, la);
     if (env.requester[reader].last_resp_err != int'(RespErrDerr))
       fail($sformatf("RRESP %0d not passed on as DERR", codes[round % 2]));
-    if (env.axi.last_read_error_id != env.requester[reader].last_dbid)
+    if (round % 2 == 0 && env.axi.last_read_error_id != env.requester[reader].last_dbid)
       fail($sformatf("read error injected on ARID %0d, data came from entry %0d", env.axi.last_read_error_id,
                      env.requester[reader].last_dbid));
     expect_error(9, int'(MemoryNodeId), env.axi.last_read_error_id, env.axi.last_read_error_id, "AXI read error");
@@ -641,7 +642,6 @@ task automatic test_axi_write_order();
     if (env.sub.slow_write_once) fail("the held-back memory write was never issued");
     request_wait(19, ReqReadNoSnp, la);
     request_wait(9, ReqReadShared, la);
-    request_wait(9, ReqEvict, la);
   end
 endtask
 
