@@ -24,6 +24,14 @@ Missed targets
      - ``make test VARIANT=dmt TEST=domain_exit_under_load`` passes on seeds 1 to 3 with 19,593 to 19,929
        cycles against 20,000 and 71 to 72% against 70%. Another seed may fail it. The single request port from
        the flow engines to the filter (about 8.6 waiting entries) slows the walker's back-invalidations.
+   * - Sustained throughput on axi
+     - ``make test VARIANT=axi TEST=throughput`` measures 0.431, 0.433 and 0.430 line transactions a cycle on
+       seeds 1 to 3 against 0.45, with the same load that gives 0.464 on dmt. Every read returns its data
+       through the home on TXDAT (utilisation 0.64, none on dmt), so its entry stays live for longer.
+   * - Domain exit under load on axi
+     - ``make test VARIANT=axi TEST=domain_exit_under_load`` takes 16,554 to 16,737 cycles for the exit on
+       seeds 1 to 3, within 20,000, but the other requesters keep only 68 to 69% of their sustained figure
+       against 70%.
 
 Failing tests
 -------------
@@ -38,8 +46,12 @@ Failing tests
      - passes in the last run (reported as XPASS) and stays listed until it has passed on more seeds; one
        entry was still live at a single RHN_STATUS read after the late SnpRespFwded; the test now polls
        for 200 cycles and is listed until it has passed
+   * - throughput (axi)
+     - Misses its target, see Missed targets.
+   * - domain_exit_under_load (axi)
+     - Misses its target, see Missed targets.
    * - reset_link_credits
-     - After a slice reset with link toggles in mid-traffic and the drain that follows, RHN_STATUS reads
+     - Fails on both variants. After a slice reset with link toggles in mid-traffic and the drain that follows, RHN_STATUS reads
        0x00000000: not idle, with no live entry and no grant pending. The test passed on the RTL before the
        RetryAck queue was added to rhn_ingress; the cause is not yet found. Firmware that waits for idle after
        such a reset would wait for ever.
@@ -53,10 +65,6 @@ Missing features and checks
 
    * - Item
      - Reason
-   * - Top-level tests of the axi variant
-     - The testbench drives only the subordinate port of ``rhn_top_dmt``, so ``make test VARIANT=axi`` stops
-       with an error. ``rhn_mem_axi`` has been run only in a unit smoke simulation against a reordering AXI
-       memory model, which is not part of the repository.
    * - Formal proofs
      - ``make formal`` proves hazard exclusivity, credit conservation, the configuration snapshot, pool
        accounting, retry fairness and the FIFO at reduced sizes only (fairness at 4+2 and 8+4 requesters; at
@@ -88,9 +96,15 @@ Weaknesses
      - The reference model predicts the victim way exactly only in serialized directed tests. Replays caused by
        another bank's victim or by an empty reserve depend on timing that is not visible at the ports, so random
        tests check only that a back-invalidated line was not live and that no set holds more than 16 lines.
-   * - Acceptance of a request
-     - The testbench takes a request as accepted when no RetryAck followed within eight cycles of its credit
-       return. The specification gives no bound on the RetryAck latency.
+   * - RetryAck bound
+     - The testbench takes a request as accepted once more than 4 other lane 1 flits, or 6 cycles in which lane 1
+       held a credit, have passed after its RXREQ credit return without a RetryAck. The specification bounds the
+       RetryAck only by the flits ahead of it in its queue, so the 6-cycle figure is the testbench's own until the
+       specification states one.
+   * - AXI write data before its address
+     - The AXI memory model takes the W beats of a write only after its AW, which AXI allows a subordinate to do.
+       A slice that presents W first is therefore checked for waiting on WREADY without deadlock, but its
+       acceptance of W ahead of AW is never exercised.
    * - Configuration writes in the testbench
      - Requests are held around each APB write, so no request is accepted in the cycles next to a
        configuration change.

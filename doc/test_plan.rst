@@ -1,9 +1,11 @@
 Test plan
 =========
 
-The top-level testbench drives ``rhn_top_dmt`` at its ports and checks every
-message the slice sends against a transaction-level reference model written in
-C from the specification. The testbench never looks inside the slice. Expected
+The top-level testbench drives ``rhn_top_dmt`` or ``rhn_top_axi`` at its
+ports and checks every message the slice sends against a transaction-level
+reference model written in C from the specification. The variant is chosen
+when the testbench is built (the define ``RHN_AXI``), and the same tests run
+on both except where a path exists on one variant only. The testbench never looks inside the slice. Expected
 values come from the model, and the design's own state is never used as a
 reference.
 
@@ -46,6 +48,17 @@ for every channel and behavioural models of everything outside the slice.
        when its ReadReceipt is sent. Writes take effect at their Comp, which
        comes after a random delay, so writes to different lines complete out
        of order. Read and write errors can be injected.
+   * - AXI4 memory (axi)
+     - Memory with read and write latencies of 120 ± 40 cycles and random
+       backpressure on AW, W, AR, R and B, except in the latency, throughput
+       and domain-exit tests. B responses and the R bursts of different IDs
+       come back in any order and R beats of different IDs interleave. A
+       write takes effect when its B response is offered, and a read takes
+       its data when its first beat is offered. The W beats of a write are
+       taken only after its AW. Each channel checks that a valid is held
+       until ready with a stable payload, the burst shape, the ID ranges and
+       that no ID is reused while outstanding. SLVERR or DECERR can be
+       injected on one beat of a read and on a write response.
    * - APB driver
      - Register reads and writes. Requests are held off the link for three
        cycles around every write that changes a snapshot field, so that each
@@ -60,12 +73,19 @@ Reference model
 
 The model keeps the directory of every line with its sets, ways and
 per-bank victim pointers, the home order of every line, the value of memory
-in that order and the latest value of every line. It learns of accepted
-requests from the ports. A request has left the slice's buffer when its RXREQ
-credit comes back, and it is taken as accepted when lane 1 has been idle with
-a credit in hand, eight or more cycles later, without a RetryAck for it. A
-response to the request before then also shows that it was accepted, and so
-does a forwarding snoop or a DMT read that names it. An earlier request to the
+in that order and the latest value of every line. On the axi variant it
+takes every DMT bit as 0, so every read returns through the home, and it
+sees the AXI handshakes as the memory requests, data and responses of the
+subordinate port. It learns of accepted requests from the ports. A request
+has left the slice's buffer when its RXREQ credit comes back. Every RetryAck
+is matched to its request by target and TxnID. The RetryAck of a request
+must leave before more than 4 other lane 1 flits have left after the credit
+return, and within 6 cycles of it counting only cycles in which lane 1 holds
+a credit. The request is taken as accepted when either bound has passed
+without a RetryAck, and a later RetryAck for it, or one that matches no
+outstanding request, fails the test. A response to the request before then
+also shows that it was accepted, and so does a forwarding snoop or a DMT read
+that names it. An earlier request to the
 line that is not yet known to be accepted is then expected to be retried. The
 model then predicts, from
 the grant table and the snoop responses the caches give, every snoop, memory
@@ -109,23 +129,28 @@ Running
 -------
 
 The tests are run through the project Makefile, which builds the testbench
-once, with the full filter of 1,024 sets. Tests that need full sets use lines
+once per variant, with the full filter of 1,024 sets, and runs ``JOBS``
+tests at a time. Tests that need full sets use lines
 whose indices differ by a multiple of 1,024, so that they share one set.
 
 .. code-block:: sh
 
-   make test VARIANT=dmt                  # every test, random tests on seeds 1 to 3
-   make test VARIANT=dmt TEST=forward SEED=7
-   make top VARIANT=dmt TEST=random SEED=5
+   make test VARIANT=dmt JOBS=8           # every test, random tests on seeds 1 to 3
+   make test VARIANT=axi TEST=forward SEED=7
+   make top VARIANT=axi TEST=random SEED=5
 
 A run prints ``TEST <name> SEED <n> PASSED`` or ``FAILED`` with the model's
 messages. Tests that fail on the design as it stands are listed in
 ``dv/tests/cases/known_failing.txt``, one line each with the test name and the
-reason. A listed test that fails is reported as ``KNOWN FAIL`` and a listed
+reason. A name written as ``test:dmt`` or ``test:axi`` applies to that
+variant only. A listed test that fails is reported as ``KNOWN FAIL`` and a listed
 test that passes as ``XPASS``, and neither fails the run. A failing test that
 is not listed fails the run. ``+TRACE=1`` prints every model event. ``+EXACT_VICTIMS=0|1``
 overrides the victim checking mode, and ``+LINES=n`` and ``+CYCLES=n`` size
-the random tests.
+the random tests. On the axi variant ``+AXI_BACKPRESSURE=0|1`` overrides the
+memory backpressure. ``dv/tb/tb.mk`` lists the tests of one variant only with
+their reasons (``read_dmt``, ``read_dmt_sep`` and
+``dmt_read_then_snoop_before_data`` on dmt, ``axi_mem_errors`` on axi).
 
 Tests
 -----
@@ -191,6 +216,18 @@ Tests
        where the second beat sets OVERFLOW. Each is checked in the error log
        and on ``irq_o``.
      - error codes 1, 2, 3, 5 to 12
+   * - axi_mem_errors
+     - SLVERR and DECERR on RRESP of a combined and of a separate home read,
+       and on BRESP of a writeback (axi only). The read data carries DERR and
+       the error log holds code 9 or 10 with node 0, the ARID or 128 + AWID
+       and the entry.
+     - read and write errors of the AXI port
+   * - axi_write_order
+     - A writeback whose memory write is held back 300 cycles, then a
+       WriteNoSnpPtl, WriteUniquePtl or WriteNoSnpFull to its line while other
+       writebacks complete out of order. ReadNoSnp and ReadShared that follow
+       must return the later write.
+     - same-line write order at memory
    * - retry
      - 240 requests offered at once, RetryAck, PCrdGrant and resend.
      - retry, grant order per class

@@ -102,8 +102,6 @@ struct txn {
   int window_closed;
   txn_t *fnext; /* fairness still to be checked */
   int data_undefined;
-  int fifo_waiting;
-  long class_grants_seen;
   int quiesce_seen;
 
   /* plan, cleared when a premature activation is undone */
@@ -209,13 +207,13 @@ static txn_t *sn_reads[256];
 static int owed[RHN_REQUESTERS];
 static int grants_unused[RHN_REQUESTERS];
 static int fifo[2][RHN_REQUESTERS];
+static int fifo_since[2][RHN_REQUESTERS]; /* serial of the first request that each waiter was retried for */
 static int fifo_len[2];
 static uint32_t exit_pending;
 static uint32_t exit_walking;
 static uint32_t disable_walking;
 static uint64_t last_csr_cycle;
 static uint64_t quiesce_cycle;
-static long class_grants[2];
 static long stat_paths[32];
 static long stat_ops[64];
 static long stat_clean_bytes;
@@ -1222,7 +1220,6 @@ void rhn_model_rxreq(const rhn_req_t *req) {
 /* the slice returned an RXREQ credit, so the oldest request still in its buffer has left it */
 void rhn_model_rxreq_popped(uint64_t cycle) {
   txn_t *t = pop_head;
-  int cls;
   if (!t) {
     fail("RXREQ credit returned with no request in the buffer");
     return;
@@ -1236,9 +1233,6 @@ void rhn_model_rxreq_popped(uint64_t cycle) {
     if (window_tail) window_tail->wnext = t; else window_head = t;
     window_tail = t;
   }
-  cls = is_cluster(t->src) ? 0 : 1;
-  t->fifo_waiting = fifo_len[cls] > 0;
-  t->class_grants_seen = class_grants[cls];
   t->quiesce_seen = csr.quiesce && now > quiesce_cycle + 8;
 }
 
@@ -1246,26 +1240,29 @@ static void confirm(txn_t *t) {
   t->confirmed = 1;
   if (t->allow_retry && t->quiesce_seen && csr.quiesce)
     fail("%s was accepted while RHN_QUIESCE was set", txn_name(t));
-  if (t->allow_retry && t->fifo_waiting) {
+  if (t->allow_retry) {
     t->fnext = fair_head;
     fair_head = t;
   }
   if (line_head(t->ln) == t) activate(t);
 }
 
-/* A grant decided before a request was accepted can still wait behind RetryAcks on lane 1, so the class FIFO
-   is checked only once lane 1 has drained after the acceptance. */
+/* RetryAcks and grants leave lane 1 some cycles after their decision, and RXREQ credits can lag the decode, so
+   an accepted request is checked once lane 1 has drained, against the waiters retried for a request that
+   arrived before it and not granted since. */
 static void check_fairness(uint64_t cycle, int lane1_idle) {
   txn_t *t, *next, **link = &fair_head;
   for (t = fair_head; t; t = next) {
-    int cls = is_cluster(t->src) ? 0 : 1;
+    int cls = is_cluster(t->src) ? 0 : 1, i, waiter = -1;
     next = t->fnext;
     if (!lane1_idle || t->popped_at + RHN_RETRY_ACK_CYCLES > cycle) {
       link = &t->fnext;
       continue;
     }
-    if (!t->retried && fifo_len[cls] > 0 && class_grants[cls] == t->class_grants_seen)
-      fail("%s was accepted while a retried requester of its class was waiting", txn_name(t));
+    for (i = 0; i < fifo_len[cls]; i++)
+      if (fifo_since[cls][i] < t->serial) waiter = fifo[cls][i];
+    if (!t->retried && waiter >= 0)
+      fail("%s was accepted while requester %d of its class was waiting", txn_name(t), waiter);
     *link = next;
     t->fnext = NULL;
   }
@@ -1395,7 +1392,10 @@ static void got_retry(const rhn_rsp_t *rsp) {
     int i, found = 0;
     for (i = 0; i < fifo_len[cls]; i++)
       if (fifo[cls][i] == rsp->tgt) found = 1;
-    if (!found) fifo[cls][fifo_len[cls]++] = rsp->tgt;
+    if (!found) {
+      fifo_since[cls][fifo_len[cls]] = t->serial;
+      fifo[cls][fifo_len[cls]++] = rsp->tgt;
+    }
   }
   {
     txn_t *next = line_head(t->ln);
@@ -1417,18 +1417,21 @@ static void got_grant(const rhn_rsp_t *rsp) {
     return;
   }
   if (csr.quiesce && now > quiesce_cycle + 8) fail("PCrdGrant to %d while quiesce is set", node);
-  class_grants[cls]++;
   if (fifo_len[cls] == 0 || fifo[cls][0] != node)
     fail("PCrdGrant to %d out of turn (head of its class is %d)", node, fifo_len[cls] ? fifo[cls][0] : -1);
   for (i = 0; i < fifo_len[cls]; i++)
     if (fifo[cls][i] == node) break;
   if (i < fifo_len[cls]) {
     memmove(&fifo[cls][i], &fifo[cls][i + 1], sizeof(int) * (size_t)(fifo_len[cls] - i - 1));
+    memmove(&fifo_since[cls][i], &fifo_since[cls][i + 1], sizeof(int) * (size_t)(fifo_len[cls] - i - 1));
     fifo_len[cls]--;
   }
   owed[node]--;
   grants_unused[node]++;
-  if (owed[node] > 0) fifo[cls][fifo_len[cls]++] = node;
+  if (owed[node] > 0) {
+    fifo_since[cls][fifo_len[cls]] = serial_next;
+    fifo[cls][fifo_len[cls]++] = node;
+  }
 }
 
 /* finding the transaction an outgoing message belongs to */

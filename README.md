@@ -74,8 +74,7 @@ variant given and runs its tests `JOBS` at a time.
 | sustained throughput, line transactions a cycle | at least 0.45 | 0.464 (seeds 2 and 3: 0.468, 0.464) | make test VARIANT=dmt TEST=throughput |
 | domain exit of a cluster holding 4,000 lines | within 20,000 cycles | 19,593 to 19,929 cycles (seeds 1 to 3) | make test VARIANT=dmt TEST=domain_exit_under_load |
 | other requesters during the exit | at least 70% of the sustained figure | 71 to 72% | make test VARIANT=dmt TEST=domain_exit_under_load |
-| line and branch coverage | 90% each | 97.0% lines, 96.7% branches (cfg branches 89.8%) | make formal | SymbiYosys proofs at reduced sizes, then the same properties as SVA under Verilator |
-| make coverage |
+| line and branch coverage | 90% each | 97.0% lines, 96.7% branches (cfg branches 89.8%) | make coverage |
 | full-size synthesis, rhn_top_dmt, slow corner before placement | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | make synth VARIANT=dmt |
 | full-size synthesis, rhn_top_axi | no negative slack at 360 MHz | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=axi |
 
