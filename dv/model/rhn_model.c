@@ -100,8 +100,8 @@ struct txn {
   uint64_t lane1_at_pop;
   int credit_cycles;
   int window_closed;
-  int fifo_waiting;
-  long class_grants_seen;
+  txn_t *fnext; /* fairness still to be checked */
+  int data_undefined;
   int quiesce_seen;
 
   /* plan, cleared when a premature activation is undone */
@@ -197,7 +197,9 @@ static txn_t *pending_alloc[256];
 static int pending_allocs;
 static txn_t *pop_head, *pop_tail;
 static txn_t *window_head, *window_tail;
+static txn_t *fair_head;
 static uint64_t lane1_flits;
+static uint64_t lane1_flits_seen;
 static memw_t *sn_writes[256];
 static rhn_sndat_t early_data[256][2];
 static int early_beats[256];
@@ -205,13 +207,13 @@ static txn_t *sn_reads[256];
 static int owed[RHN_REQUESTERS];
 static int grants_unused[RHN_REQUESTERS];
 static int fifo[2][RHN_REQUESTERS];
+static int fifo_since[2][RHN_REQUESTERS]; /* serial of the first request that each waiter was retried for */
 static int fifo_len[2];
 static uint32_t exit_pending;
 static uint32_t exit_walking;
 static uint32_t disable_walking;
 static uint64_t last_csr_cycle;
 static uint64_t quiesce_cycle;
-static long class_grants[2];
 static long stat_paths[32];
 static long stat_ops[64];
 static long stat_clean_bytes;
@@ -1245,7 +1247,6 @@ static void take_snapshot(txn_t *t) {
 /* the slice returned an RXREQ credit, so the oldest request still in its buffer has left it */
 void rhn_model_rxreq_popped(uint64_t cycle) {
   txn_t *t = pop_head;
-  int cls;
   if (!t) {
     fail("RXREQ credit returned with no request in the buffer");
     return;
@@ -1260,20 +1261,39 @@ void rhn_model_rxreq_popped(uint64_t cycle) {
     window_tail = t;
   }
   take_snapshot(t);
-  cls = is_cluster(t->src) ? 0 : 1;
-  t->fifo_waiting = fifo_len[cls] > 0;
-  t->class_grants_seen = class_grants[cls];
   t->quiesce_seen = csr.quiesce && now > quiesce_cycle + 8;
 }
 
 static void confirm(txn_t *t) {
-  int cls = is_cluster(t->src) ? 0 : 1;
   t->confirmed = 1;
   if (t->allow_retry && t->quiesce_seen && csr.quiesce)
     fail("%s was accepted while RHN_QUIESCE was set", txn_name(t));
-  if (t->allow_retry && t->fifo_waiting && fifo_len[cls] > 0 && class_grants[cls] == t->class_grants_seen)
-    fail("%s was accepted while a retried requester of its class was waiting", txn_name(t));
+  if (t->allow_retry) {
+    t->fnext = fair_head;
+    fair_head = t;
+  }
   if (line_head(t->ln) == t) activate(t);
+}
+
+/* RetryAcks and grants leave lane 1 some cycles after their decision, and RXREQ credits can lag the decode, so
+   an accepted request is checked once lane 1 has drained, against the waiters retried for a request that
+   arrived before it and not granted since. */
+static void check_fairness(uint64_t cycle, int lane1_idle) {
+  txn_t *t, *next, **link = &fair_head;
+  for (t = fair_head; t; t = next) {
+    int cls = is_cluster(t->src) ? 0 : 1, i, waiter = -1;
+    next = t->fnext;
+    if (!lane1_idle || t->popped_at + RHN_RETRY_ACK_CYCLES > cycle) {
+      link = &t->fnext;
+      continue;
+    }
+    for (i = 0; i < fifo_len[cls]; i++)
+      if (fifo_since[cls][i] < t->serial) waiter = fifo[cls][i];
+    if (!t->retried && waiter >= 0)
+      fail("%s was accepted while requester %d of its class was waiting", txn_name(t), waiter);
+    *link = next;
+    t->fnext = NULL;
+  }
 }
 
 static void retry_allocations(void) {
@@ -1317,10 +1337,16 @@ void rhn_model_tick(uint64_t cycle, int lane1_credit) {
     t->wnext = NULL;
   }
   *link = NULL;
+  check_fairness(cycle, lane1_credit && lane1_flits == lane1_flits_seen);
+  lane1_flits_seen = lane1_flits;
   for (t = unact_head; t; t = next) {
     next = t->unext;
     if (t->confirmed && !t->activated && line_head(t->ln) == t) activate(t);
   }
+}
+
+void rhn_model_data_undefined(int entry) {
+  if (entry >= 0 && entry < 256 && by_entry[entry]) by_entry[entry]->data_undefined = 1;
 }
 
 /* takes back the plan of a transaction that has sent nothing, or returns 0 when it cannot */
@@ -1394,7 +1420,10 @@ static void got_retry(const rhn_rsp_t *rsp) {
     int i, found = 0;
     for (i = 0; i < fifo_len[cls]; i++)
       if (fifo[cls][i] == rsp->tgt) found = 1;
-    if (!found) fifo[cls][fifo_len[cls]++] = rsp->tgt;
+    if (!found) {
+      fifo_since[cls][fifo_len[cls]] = t->serial;
+      fifo[cls][fifo_len[cls]++] = rsp->tgt;
+    }
   }
   {
     txn_t *next = line_head(t->ln);
@@ -1416,18 +1445,21 @@ static void got_grant(const rhn_rsp_t *rsp) {
     return;
   }
   if (csr.quiesce && now > quiesce_cycle + 8) fail("PCrdGrant to %d while quiesce is set", node);
-  class_grants[cls]++;
   if (fifo_len[cls] == 0 || fifo[cls][0] != node)
     fail("PCrdGrant to %d out of turn (head of its class is %d)", node, fifo_len[cls] ? fifo[cls][0] : -1);
   for (i = 0; i < fifo_len[cls]; i++)
     if (fifo[cls][i] == node) break;
   if (i < fifo_len[cls]) {
     memmove(&fifo[cls][i], &fifo[cls][i + 1], sizeof(int) * (size_t)(fifo_len[cls] - i - 1));
+    memmove(&fifo_since[cls][i], &fifo_since[cls][i + 1], sizeof(int) * (size_t)(fifo_len[cls] - i - 1));
     fifo_len[cls]--;
   }
   owed[node]--;
   grants_unused[node]++;
-  if (owed[node] > 0) fifo[cls][fifo_len[cls]++] = node;
+  if (owed[node] > 0) {
+    fifo_since[cls][fifo_len[cls]] = serial_next;
+    fifo[cls][fifo_len[cls]++] = node;
+  }
 }
 
 /* finding the transaction an outgoing message belongs to */
@@ -1723,7 +1755,7 @@ void rhn_model_txdat(const rhn_dat_t *dat) {
   if (dat->resp_err != (t->data_err ? RHN_ERR_DERR : RHN_ERR_OK))
     fail("%s: data resp_err %d, expected %d", txn_name(t), dat->resp_err, t->data_err ? RHN_ERR_DERR : RHN_ERR_OK);
   if (dat->be != 0xffffffffu) fail("%s: data be 0x%08x", txn_name(t), dat->be);
-  diff = t->data_err ? -1 : first_diff(dat->data, &t->dat_val[beat * 32], 0xffffffffu);
+  diff = t->data_err || t->data_undefined ? -1 : first_diff(dat->data, &t->dat_val[beat * 32], 0xffffffffu);
   if (diff >= 0 && t->dat_ready)
     fail("%s: data beat %d byte %d is 0x%02x, expected 0x%02x", txn_name(t), beat, diff, dat->data[diff],
          t->dat_val[beat * 32 + diff]);
@@ -2150,6 +2182,7 @@ void rhn_model_reset(void) {
   unact_head = unact_tail = NULL;
   pop_head = pop_tail = NULL;
   window_head = window_tail = NULL;
+  fair_head = NULL;
   pending_allocs = 0;
   exit_walking = disable_walking = exit_pending = 0;
   memset(early_beats, 0, sizeof(early_beats));
