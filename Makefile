@@ -19,7 +19,7 @@ VERILATOR_WARN := -Wall
 VERILATOR_SIM := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique --x-initial unique
 VERILATOR_SIM_ERR := -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 
-.PHONY: all lint test elab model unit top mutants coverage formal synth pnr clean help
+.PHONY: all lint test elab model unit top mutants coverage formal synth synth-units pnr gate clean help
 
 all: lint test elab
 
@@ -100,12 +100,20 @@ formal:
 mutants:
 	@mutants/run.sh -b $(BUILD)/mutants
 
-# full-size synthesis with timing before placement, and layout at reduced sizes; outside CI
+# full-size synthesis with timing before placement, layout at reduced sizes and gate-level checks;
+# outside CI
 synth:
 	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BUILD=$(BUILD) JOBS=$(JOBS) synth
 
+synth-units:
+	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BUILD=$(BUILD) JOBS=$(JOBS) synth-units
+
 pnr:
-	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BUILD=$(BUILD) JOBS=$(JOBS) pnr
+	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BUILD=$(BUILD) JOBS=$(JOBS) \
+	  $(if $(UNIT),UNIT="$(UNIT)") pnr
+
+gate:
+	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BUILD=$(BUILD) JOBS=$(JOBS) gate
 
 # rumur models, outside CI
 MODELS := rhn_protocol rhn_pipeline

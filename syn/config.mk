@@ -5,13 +5,20 @@ RHN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 VARIANT ?= dmt
 
 export PLATFORM = asap7
+# the whole block, or one unit of it alone (RHN_UNIT=sf, for example)
+RHN_UNIT ?=
+ifeq ($(RHN_UNIT),)
 export DESIGN_NAME = rhn_top_$(VARIANT)
 export DESIGN_NICKNAME = rhn_$(VARIANT)
+else
+export DESIGN_NAME = rhn_$(RHN_UNIT)
+export DESIGN_NICKNAME = rhn_$(VARIANT)_$(RHN_UNIT)
+endif
 
 # sources from the shipped file list, without the behavioral macro models
 rhn_read_f = $(if $(1),$(foreach line,$(shell sed -e 's/^-f /-f:/' -e '/^[[:space:]]*$$/d' -e '/^\#/d' -e '/^\/\//d' $(RHN_ROOT)/$(1)),$(if $(filter -f:%,$(line)),$(call rhn_read_f,$(patsubst -f:%,%,$(line))),$(RHN_ROOT)/$(line))))
 
-export VERILOG_FILES = $(call rhn_read_f,rtl/$(DESIGN_NAME).f)
+export VERILOG_FILES = $(call rhn_read_f,rtl/rhn_top_$(VARIANT).f)
 export VERILOG_INCLUDE_DIRS = $(RHN_ROOT)/rtl
 export SDC_FILE = $(RHN_ROOT)/syn/constraints.sdc
 
@@ -21,7 +28,10 @@ export SYNTH_ARGS = -noabc
 # full size unless the caller reduces it (make pnr)
 RHN_NUM_ENTRIES ?= 64
 RHN_NUM_SETS ?= 1024
-export VERILOG_TOP_PARAMS = NumEntries $(RHN_NUM_ENTRIES) NumSets $(RHN_NUM_SETS)
+RHN_SET_UNITS = sf cfg
+RHN_ENTRY_UNITS = $(RHN_SET_UNITS) ingress hazard flow snoop dbuf mem_dmt mem_axi
+export VERILOG_TOP_PARAMS = $(if $(filter-out $(RHN_ENTRY_UNITS),$(RHN_UNIT)),,NumEntries $(RHN_NUM_ENTRIES)) \
+  $(if $(filter-out $(RHN_SET_UNITS),$(RHN_UNIT)),,NumSets $(RHN_NUM_SETS))
 
 # The memory ordering table keeps its line addresses in flops (128 rows of 39 bits once indexed),
 # which is over the flow's default limit for inferred arrays.
@@ -44,5 +54,6 @@ export ADDER_MAP_FILE :=
 
 # layout
 export MACRO_PLACE_HALO = 2 2
+export POST_FINAL_REPORT_TCL = $(RHN_ROOT)/syn/signoff_report.tcl
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

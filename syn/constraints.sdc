@@ -22,5 +22,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # exceptions
 # rst_ni asserts asynchronously and its release is re-timed by the two-flop reset synchronizer,
-# so no path from the pin has a single-cycle requirement.
-set_false_path -from [get_ports rst_ni]
+# so no path from the pin has a single-cycle requirement. A unit laid out alone takes its reset
+# from that synchronizer, so there the pin keeps its input delays and is timed.
+if {[string match rhn_top_* [current_design]]} {
+  set_false_path -from [get_ports rst_ni]
+}

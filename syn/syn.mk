@@ -4,8 +4,9 @@ BUILD ?= build
 JOBS ?= 2
 
 # reduced sizes for layout, stated in the README
-PNR_NUM_ENTRIES ?= 64
+PNR_NUM_ENTRIES ?= 32
 PNR_NUM_SETS ?= 256
+PNR_UNITS ?= hazard
 
 SYN_DIR := $(abspath syn)
 SYN_WORK := $(abspath $(BUILD))/synth_$(VARIANT)
@@ -13,7 +14,7 @@ PNR_WORK := $(abspath $(BUILD))/pnr_$(VARIANT)
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk \
        VARIANT=$(VARIANT) NUM_CORES=$(JOBS)
 
-.PHONY: synth pnr flow-check
+.PHONY: synth synth-units pnr gate flow-check
 
 flow-check:
 	@if [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
@@ -26,6 +27,26 @@ synth: flow-check
 	$(ORFS) WORK_HOME=$(SYN_WORK) RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl \
 	  RUN_LOG_NAME_STEM=1_4_timing run
 
+# full size with every unit kept as a module, for the cell count per unit
+synth-units: flow-check
+	$(ORFS) WORK_HOME=$(abspath $(BUILD))/units_$(VARIANT) SYNTH_HIERARCHICAL=1 \
+	  SYNTH_MINIMUM_KEEP_SIZE=1000000000 SYNTH_CANONICALIZE_TCL=$(SYN_DIR)/keep_units.tcl synth
+	@grep -A40 'design hierarchy' $(abspath $(BUILD))/units_$(VARIANT)/reports/asap7/rhn_$(VARIANT)/base/synth_stat.txt
+
+# Each unit is laid out alone at the reduced sizes, to the end of routing, and its sign-off figures
+# are checked. UNIT=name runs one of them.
+UNIT ?= $(PNR_UNITS)
+
 pnr: flow-check
-	$(ORFS) WORK_HOME=$(PNR_WORK) RHN_NUM_ENTRIES=$(PNR_NUM_ENTRIES) \
-	  RHN_NUM_SETS=$(PNR_NUM_SETS) finish
+	@set -e; for unit in $(UNIT); do \
+	  echo "pnr $$unit"; \
+	  $(ORFS) WORK_HOME=$(PNR_WORK)_$$unit RHN_UNIT=$$unit RHN_NUM_ENTRIES=$(PNR_NUM_ENTRIES) \
+	    RHN_NUM_SETS=$(PNR_NUM_SETS) finish; \
+	  python3 $(SYN_DIR)/check_pnr.py --work $(PNR_WORK)_$$unit --design rhn_$(VARIANT)_$$unit; \
+	done
+
+# whole block at the reduced sizes, synthesized, then checked at gate level
+gate: flow-check
+	$(ORFS) WORK_HOME=$(PNR_WORK) RHN_NUM_ENTRIES=$(PNR_NUM_ENTRIES) RHN_NUM_SETS=$(PNR_NUM_SETS) synth
+	@$(MAKE) --no-print-directory -f dv/gate/gate.mk VARIANT=$(VARIANT) BUILD=$(abspath $(BUILD))/gate_$(VARIANT) \
+	  PNR_WORK=$(PNR_WORK) NUM_ENTRIES=$(PNR_NUM_ENTRIES) NUM_SETS=$(PNR_NUM_SETS) JOBS=$(JOBS) run
