@@ -310,7 +310,7 @@ cache, protection, lock, QoS or user signals.
    * - ``m_axi_awid``
      - out
      - logic [AxiIdWidth-1:0]
-     - Write ID, the write slot (0 to 15).
+     - Write ID, the write slot (0 to 31).
    * - ``m_axi_awaddr``
      - out
      - logic [47:0]
@@ -1403,12 +1403,12 @@ requester.
      - 128 + write slot (AXI: write slot)
      - none
 
-The memory port has 16 write slots. A slot is taken when the port accepts a
+The memory port has 32 write slots. A slot is taken when the port accepts a
 write and freed only when the write completes (SN RXRSP Comp, or the AXI B
 response). A write TxnID is
 therefore never reused while the subordinate still holds that write, even
 after the tracker entry that issued it has retired and its index has been
-reused for a read. Read TxnIDs (0 to 63) and write TxnIDs (128 to 143) never
+reused for a read. Read TxnIDs (0 to 63) and write TxnIDs (128 to 159) never
 overlap.
 
 

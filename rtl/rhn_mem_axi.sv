@@ -4,7 +4,7 @@ module rhn_mem_axi
   import rhn_pkg::*;
 #(
     parameter int unsigned NumEntries = 64,
-    parameter int unsigned WriteSlots = 16,
+    parameter int unsigned WriteSlots = 32,
     parameter logic [SliceIdWidth-1:0] SliceId = 3'd0,
     parameter int unsigned AxiIdWidth = 7
 ) (

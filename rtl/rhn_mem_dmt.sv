@@ -6,7 +6,7 @@ module rhn_mem_dmt
     parameter int unsigned NumEntries = 64,
     parameter node_id_t HomeNodeId = 7'd32,
     parameter node_id_t SubordinateNodeId = 7'd40,
-    parameter int unsigned WriteSlots = 16,
+    parameter int unsigned WriteSlots = 32,
     parameter logic [SliceIdWidth-1:0] SliceId = 3'd0
 ) (
     input logic clk_i,

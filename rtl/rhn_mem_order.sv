@@ -4,7 +4,7 @@ module rhn_mem_order
   import rhn_pkg::*;
 #(
     parameter  int unsigned NumEntries = 64,
-    parameter  int unsigned WriteSlots = 16,
+    parameter  int unsigned WriteSlots = 32,
     localparam int unsigned TableSize  = NumEntries + WriteSlots,
     localparam int unsigned IndexWidth = $clog2(TableSize),
     localparam int unsigned SlotWidth  = (WriteSlots > 1) ? $clog2(WriteSlots) : 1

@@ -3,7 +3,7 @@
 module rhn_mem_wdata
   import rhn_pkg::*;
 #(
-    parameter  int unsigned WriteSlots = 16,
+    parameter  int unsigned WriteSlots = 32,
     parameter  int unsigned FetchDepth = 4,
     localparam int unsigned SlotWidth  = (WriteSlots > 1) ? $clog2(WriteSlots) : 1
 ) (
