@@ -2229,6 +2229,13 @@ completes, or earlier, takes the old value. A request accepted in a later cycle
 takes the new value. Victim and walker BIs take no snapshot. Resends take the
 snapshot at their own acceptance, not at the first send.
 
+The acceptance cycle is visible at the request port through the RXREQ credit.
+A request that leaves the RXREQ buffer in cycle *a*, accepted or retried,
+has its credit returned on ``rxreq_crd_o`` in cycle *a* + 2. A request whose
+credit returns in the second cycle after the completing cycle of such a write
+therefore takes the old value, and one whose credit returns a cycle later
+takes the new value.
+
 
 Reconfiguration
 ---------------

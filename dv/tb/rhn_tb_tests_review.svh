@@ -541,18 +541,18 @@ task automatic watch_pops();
   while (monitor_on) begin
     @(posedge clk);
     if (rxreq_crd && rn_link_up_out && rn_link_up_in) begin
-      if ($time == last_write_time + 10) pops_old_value++;
-      else if ($time == last_write_time + 20) pops_new_value++;
+      if ($time == last_write_time + 20) pops_old_value++;
+      else if ($time == last_write_time + 30) pops_new_value++;
     end
   end
 endtask
 
-// the write takes effect at the end of its access cycle, and a request's credit comes back in the cycle after
-// its acceptance, so the model is told of the write just after the following edge
+// the write takes effect at the end of its access cycle, and a request's credit comes back in the second cycle
+// after its acceptance, so the model is told of the write just after the second edge that follows
 task automatic write_transfer_enable(bit dmt, int unsigned value);
   apb_write(dmt ? RegDmtEn : RegDctEn, value);
   last_write_time = $time;
-  @(posedge clk);
+  repeat (2) @(posedge clk);
   #1;
   if (dmt) csr_dmt = value;
   else csr_dct = value;
