@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed before design work by working concrete cases
 through it: operations meeting on the same state, full queues, errors, resets
 in mid-operation, and the budgets. Findings R1 to R13 come from that review
-and R14 to R19 from the review of the revised architecture. P1 and P2 were
-found by the filter pipeline model (see Models). Every finding is fixed in the
-design, and the rules the fixes need are given in Rona-HN home node slice.
+and R14 to R19 from the review of the revised architecture. R20 to R22 come
+from the review of the second filter request port. P1 and P2 were found by the
+filter pipeline model (see Models). Every finding is fixed in the
+design unless its row gives the reason for none, and the rules the fixes need are given in Rona-HN home node slice.
 Each test or run is followed by its status.
 
 .. list-table::
@@ -240,3 +241,35 @@ Each test or run is followed by its status.
      - The victim check covers the insertion of its own cycle.
      - filter pipeline model in ``make model`` (passes),
        ``victim_insert_same_cycle`` (passes)
+   * - R20
+     - With a lookup port and an update port, an allocating LOOKUP in one bank
+       and a re-issued allocation (SfAllocate) in another enter their banks in
+       the same cycle, both pick a victim that is not live, and both would
+       write their sets and insert a BI in the same cycle, while the hazard
+       takes one insertion a cycle.
+     - serious
+     - None needed in the port change. Only the bank granted the victim probe
+       in its check stage may write a victim, so the second allocation
+       replays and is issued again (see Allocation and victims of the filter
+       description).
+     - filter pipeline model with two ports in ``make model`` (passes),
+       ``victim_burst`` and ``saturation_small_filter`` (pass)
+   * - R21
+     - A bank kept busy by both request queues never serves its walk slot,
+       which is last in the bank's arbitration, so a domain exit stops at a
+       set of that bank and its status bit never clears.
+     - serious
+     - A walk that has waited 8 cycles in its bank goes ahead of both queues
+       in the next cycle in which the bank does not write its set.
+     - ``rhn_sf`` unit test and cover point ``WalkUrgent``,
+       ``domain_exit_under_load`` (see Known issues)
+   * - R22
+     - The registered winner of a port's 64-way arbiter waits for space in
+       its bank's queue and blocks requests for the other banks behind it.
+     - minor
+     - None. The mean wait for either port stays at 1 to 4 cycles in the
+       throughput and exit tests, and a bank queue drains within four cycles
+       of its bank's turns, so a credit count per bank in the flow engines
+       would not pay for its logic.
+     - ``throughput`` and ``domain_exit_under_load`` report the mean port
+       waits

@@ -66,6 +66,8 @@ module rhn_sf_bank
   localparam int unsigned TagWidth = LineWidth - SetWidth;
   localparam int unsigned BankSets = NumSets / SfBanks;
   localparam logic [SfBankIdWidth-1:0] Bank = SfBankIdWidth'(BankId);
+  localparam int unsigned WalkPatience = 8;
+  localparam int unsigned WalkWaitWidth = $clog2(WalkPatience + 1);
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [IndexWidth-1:0] index_t;
@@ -218,7 +220,9 @@ module rhn_sf_bank
   );
 
   // walk slot
-  logic walk_issue;
+  logic                     walk_issue;
+  logic [WalkWaitWidth-1:0] walk_wait_q;
+  logic                     walk_urgent;
 
   assign walk_ready_o = !walk_pending_q;
 
@@ -231,6 +235,21 @@ module rhn_sf_bank
       walk_pending_q <= 1'b0;
     end
   end
+
+  // A walk normally takes the cycles the flow queues leave free. A bank kept
+  // busy by both queues would hold it for ever, so after WalkPatience cycles
+  // the walk goes ahead of them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q <= '0;
+    end else if (!walk_pending_q || walk_issue) begin
+      walk_wait_q <= '0;
+    end else if (!walk_urgent) begin
+      walk_wait_q <= walk_wait_q + 1'b1;
+    end
+  end
+
+  assign walk_urgent = walk_wait_q == WalkWaitWidth'(WalkPatience);
 
   always_ff @(posedge clk_i) begin
     if (walk_valid_i && walk_ready_o) begin
@@ -251,8 +270,8 @@ module rhn_sf_bank
   logic last_update_q;
   op_t  issue_op;
 
-  assign update_ready = update_queued && !write;
-  assign lookup_ready = lookup_queued && !write;
+  assign update_ready = update_queued && !write && !walk_urgent;
+  assign lookup_ready = lookup_queued && !write && !walk_urgent;
   assign lookup_want_o = lookup_ready && (!update_ready || last_update_q);
   assign lookup_issue = lookup_want_o && lookup_grant_i;
   assign update_issue = update_ready && !lookup_issue;
@@ -561,6 +580,8 @@ module rhn_sf_bank
   `RHN_ASSERT(GrantRequested, probe_grant_i |-> probe_want_o)
   `RHN_ASSERT(LookupGrantWanted, lookup_grant_i |-> lookup_want_o)
   `RHN_ASSERT(WalkGrantWanted, walk_grant_i |-> walk_want_o)
+  `RHN_ASSERT(UrgentWalkAlone, walk_urgent |-> !flow_issue)
+  `RHN_COVER(WalkUrgent, walk_urgent && (lookup_queued || update_queued))
   `RHN_COVER(LookupTakesTurn, lookup_issue && update_queued)
   `RHN_COVER(UpdateWhileSlotLost, update_issue && lookup_want_o && !lookup_grant_i)
   `RHN_COVER(ReplayOnLiveLine, wr_valid_q && wr_q.victim && wr_granted_q && probe_hit_i)

@@ -143,7 +143,12 @@ lookup result, so a LOOKUP and an UPDATE of one line are never queued or in
 the pipeline together. Operations on different lines of one set are ordered
 by the bypass of the bank pipeline, whichever queue they came from.
 
-A walk thus waits while its bank has flow requests. ``lookup_ready_o`` and
+A walk thus waits while its bank has flow requests, but not for long. Once
+it has waited 8 cycles, neither queue is served until the walk has issued, so
+a bank kept busy by both ports still serves its walk within 9 cycles plus the
+turns of the other banks' walks.
+
+``lookup_ready_o`` and
 ``update_ready_o`` are the space of the request's queue in the request's
 bank, and ``walk_ready_o`` is the emptiness of the walk slot of its bank, all
 gated by ``ready_o``.
