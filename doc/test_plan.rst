@@ -122,8 +122,9 @@ that its line was not live, and check at the end that no set holds more lines
 than it has ways.
 
 A watchdog fails a test when no flit has moved for 20,000 cycles while work is
-outstanding. At the end of every test ``RHN_STATUS``.IDLE must be set and the
-error log must be empty unless the test injected the error.
+outstanding. At the end of every test ``RHN_STATUS``.IDLE must be set within
+100 cycles of the last message, and the error log must be empty unless the
+test injected the error.
 
 Running
 -------

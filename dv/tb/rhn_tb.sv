@@ -907,10 +907,13 @@ module rhn_tb;
     end
   endtask
 
+  // an entry retires a few cycles after its last message, once its directory update is written
   task automatic check_idle_status();
     logic [31:0] status;
-    apb_read(RegStatus, status);
-    if (!status[StatusIdle]) fail($sformatf("RHN_STATUS reports busy (0x%08h) after the traffic drained", status));
+    longint start = cycle;
+    do apb_read(RegStatus, status); while (!status[StatusIdle] && cycle - start < 100);
+    if (!status[StatusIdle])
+      fail($sformatf("RHN_STATUS reports busy (0x%08h) 100 cycles after the traffic drained", status));
   endtask
 
   `include "rhn_tb_tests.svh"
