@@ -50,11 +50,6 @@ Failing tests
      - Misses its target, see Missed targets.
    * - domain_exit_under_load (axi)
      - Misses its target, see Missed targets.
-   * - reset_link_credits
-     - Fails on both variants. After a slice reset with link toggles in mid-traffic and the drain that follows, RHN_STATUS reads
-       0x00000000: not idle, with no live entry and no grant pending. The test passed on the RTL before the
-       RetryAck queue was added to rhn_ingress; the cause is not yet found. Firmware that waits for idle after
-       such a reset would wait for ever.
 
 Missing features and checks
 ---------------------------
