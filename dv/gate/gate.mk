@@ -1,0 +1,68 @@
+VARIANT ?= dmt
+BUILD ?= build/gate_$(VARIANT)
+PNR_WORK ?= build/pnr_$(VARIANT)
+JOBS ?= 2
+TEST ?= smoke
+SEED ?= 1
+NUM_ENTRIES ?= 32
+NUM_SETS ?= 256
+VERILATOR ?= verilator
+IVERILOG ?= iverilog
+VVP ?= vvp
+YOSYS ?= yosys
+
+TOP := rhn_top_$(VARIANT)
+RESULTS := $(PNR_WORK)/results/asap7/rhn_$(VARIANT)/base
+
+# synthesized netlist by default, the routed one with STAGE=final
+STAGE ?= synth
+ifeq ($(STAGE),final)
+NETLIST := $(RESULTS)/6_final.v
+else
+NETLIST := $(RESULTS)/1_2_yosys.v
+endif
+
+PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+CELL_LIBS := $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*))
+MACRO_LIBS := $(foreach macro,fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64,$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+MODELS := $(shell grep -v '^\s*$$' dv/models/models.f)
+
+ifeq ($(VARIANT),axi)
+RESET_DEFINES := -DRHN_AXI
+endif
+
+.PHONY: run reset test netlist
+
+run: reset test
+
+netlist:
+	@if [ ! -f "$(NETLIST)" ]; then echo "gate: $(NETLIST) missing, run make pnr first"; exit 1; fi
+	@if [ -z "$(CELL_MODELS)" ] || [ -z "$(CELL_LIBS)" ]; then echo "gate: ASAP7 cell models not found"; exit 1; fi
+
+# Icarus from X: every flop starts unknown and the reset alone must make the control outputs known
+reset: netlist
+	@mkdir -p $(BUILD)
+	$(IVERILOG) -g2012 $(RESET_DEFINES) -o $(BUILD)/reset.vvp -s rhn_gate_reset_tb rtl/rhn_pkg.sv \
+	  $(CELL_MODELS) $(MODELS) $(NETLIST) dv/gate/rhn_gate_reset_tb.sv > $(BUILD)/reset_build.log 2>&1 || \
+	  { tail -20 $(BUILD)/reset_build.log; exit 1; }
+	$(VVP) -n $(BUILD)/reset.vvp > $(BUILD)/reset.log 2>&1 || { tail -20 $(BUILD)/reset.log; exit 1; }
+	@grep -E '^gate:' $(BUILD)/reset.log | head -5 || true
+	@grep -q '^GATE RESET PASSED' $(BUILD)/reset.log || { tail -3 $(BUILD)/reset.log; exit 1; }
+	@grep '^GATE RESET PASSED' $(BUILD)/reset.log
+
+# one top-level test on the netlist, at the layout sizes
+test: netlist
+	@if [ "$(VARIANT)" != "dmt" ]; then echo "gate: no top-level testbench for VARIANT=$(VARIANT)"; exit 1; fi
+	@mkdir -p $(BUILD)/obj
+	GATE_CELL_LIBS="$(CELL_LIBS)" GATE_MACRO_LIBS="$(MACRO_LIBS)" GATE_NETLIST=$(NETLIST) GATE_TOP=$(TOP) \
+	  GATE_OUT=$(BUILD)/$(TOP)_flat.v $(YOSYS) -q -l $(BUILD)/flatten.log -c dv/gate/flatten.tcl
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
+	  -Wno-PINNOTFOUND -CFLAGS -O2 -Irtl -Idv/tb --top-module rhn_tb \
+	  -GNumEntries=$(NUM_ENTRIES) -GNumSets=$(NUM_SETS) -Mdir $(BUILD)/obj -o Vrhn_tb \
+	  rtl/rhn_pkg.sv $(MODELS) $(BUILD)/$(TOP)_flat.v dv/tb/rhn_tb_pkg.sv dv/tb/rhn_tb.sv \
+	  dv/model/rhn_model.c dv/model/rhn_dpi.c > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }
+	$(BUILD)/obj/Vrhn_tb +TEST=$(TEST) +SEED=$(SEED) > $(BUILD)/$(TEST).$(SEED).log 2>&1 || true
+	@grep -q "^TEST $(TEST) SEED $(SEED) PASSED" $(BUILD)/$(TEST).$(SEED).log || \
+	  { grep -m 8 -E "ERROR|Error|FAILED|Assertion" $(BUILD)/$(TEST).$(SEED).log || tail -5 $(BUILD)/$(TEST).$(SEED).log; exit 1; }
+	@grep "^TEST $(TEST) SEED $(SEED) PASSED" $(BUILD)/$(TEST).$(SEED).log
