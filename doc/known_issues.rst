@@ -62,8 +62,16 @@ Missing features and checks
        accounting, retry fairness and the FIFO at reduced sizes only (fairness at 4+2 and 8+4 requesters; at
        16+4 the induction did not close in about 10 minutes). It is not yet part of continuous integration.
    * - Layout
-     - ``make pnr`` has not been run. The reduced sizes in ``syn/syn.mk`` are not yet measured, and the design at
-       those sizes is far above the 40,000-cell limit for a whole-block layout.
+     - ``make pnr`` lays out one unit at a time at 32 entries and 256 filter sets, because no reduced size brings
+       the whole block near 40,000 cells. Only ``rhn_hazard`` (10,493 cells) is in the default unit list, and its
+       layout has not yet finished. The other units are not yet measured at these sizes. ``rhn_flow`` keeps its
+       per-entry tables at 64 entries whatever ``NumEntries`` is, so it does not shrink with the tracker.
+   * - Gate-level checks
+     - ``make gate VARIANT=dmt`` (one top-level test in Verilator on the flattened netlist, and the reset check from
+       X in Icarus) has not yet completed on the whole block at the reduced sizes.
+   * - Full-size synthesis figures
+     - The ``make synth`` figures in the README were taken on earlier RTL, and the cell count per unit of
+       ``make synth-units`` has not yet been measured.
    * - Mutant shares of ingress, flow, snoop, dbuf, mem and cfg
      - Only the hazard and filter shares (six rows) are drawn and run. The other units are exercised only by the
        top-level testbench, whose build takes about five minutes a row, so their 24 rows would need about two
@@ -96,6 +104,10 @@ Weaknesses
        configuration change.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.
+   * - Fast-corner hold through XOR cells
+     - The platform's fast-corner library for the simple cells is a later release than the slow one, and OpenSTA
+       reports (STA-1111) that the arcs of the XOR2, XNOR2 and HAxp5 cells do not match between the two. Hold
+       slack at the fast corner through those cells may not use their fast-corner delays.
    * - Unregistered link-up input
      - ``rn_link_up_i`` reaches the walker and the hazard through about 30 logic levels before placement. Timing
        is met before placement, but the input is not registered at the port.

@@ -74,11 +74,39 @@ make lint test elab mutants
 | make coverage |
 | full-size synthesis, rhn_top_dmt, slow corner before placement | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | make synth VARIANT=dmt |
 | full-size synthesis, rhn_top_axi | no negative slack at 360 MHz | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=axi |
+| synthesis of rhn_hazard alone, 32 entries | near 40,000 cells for one layout run | 10,493 cells | make pnr VARIANT=dmt UNIT=hazard |
+| layout of rhn_hazard alone, 32 entries | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet measured | make pnr VARIANT=dmt UNIT=hazard |
+| gate-level smoke test and reset from X, whole block at 32 entries and 256 sets | test passes, every control output known | not yet measured | make gate VARIANT=dmt |
 
 The throughput, exit and latency figures come from the dmt testbench. The synthesis figures were taken on the
 RTL before the last changes to rhn_flow, rhn_cfg and rhn_ingress and have no wire delay. The coverage figure is
-from one run before the RetryAck queue was added to rhn_ingress. ``make pnr`` has not been run; its reduced
-sizes (64 entries, 256 filter sets) are set in syn/syn.mk and are not yet measured.
+from one run before the RetryAck queue was added to rhn_ingress. The layout and
+gate-level runs are described below.
+
+### Synthesis and layout
+
+``make synth`` maps the whole block at full size to ASAP7 cells and RAM macros and times it at the slow corner
+before placement. Only data pins are timed there, because the synchronized reset is one unbuffered net until
+placement. ``make synth-units`` synthesizes the same design with every unit kept as a module and gives the cell
+count per unit. Its total differs from the flat count because no logic is optimized across unit boundaries. The
+count per unit has not yet been measured on the current RTL.
+
+About 30,000 cells route in an hour, so a layout run is kept near 40,000 cells. No reduced size brings the whole
+block there. The tracker can shrink to 32 entries (the least that its pools allow), but ``rhn_flow`` keeps its
+per-entry tables at 64 entries whatever ``NumEntries`` is, and the filter sets sit in RAM macros, so 32 entries
+remove only about a sixth of the logic (369,200 generic gates before cell mapping at full size, 308,124 at 32
+entries and 256 sets). ``make pnr`` therefore lays out each unit alone, at 32 entries and 256
+filter sets, from the same flow configuration and SDC as the whole block (``make pnr VARIANT=dmt UNIT=name`` runs
+one unit). Every port of a unit takes the block's input and output delays, and its reset input is timed like any
+other input. A run passes when every net is routed, the router reports no DRC violation, and no setup or hold
+slack is negative at the slow (WC) or fast (BC) corner. ``syn/check_pnr.py`` reads these figures from the flow's
+reports and fails on any of them, or on a report it cannot read.
+
+``make gate VARIANT=dmt`` synthesizes the whole block at the same reduced sizes and checks the netlist twice. The
+smoke test of the top-level testbench runs in Verilator on the netlist flattened from the cells' Liberty
+functions, and Icarus starts the netlist from X with the ASAP7 cell models and the behavioral RAM models, holds
+reset for eight cycles, raises both links and reads one register, and requires every valid, credit, link-up,
+ready and interrupt output to be known from the second cycle of reset on.
 
 The rumur models run by ``make model`` check 2,632,375 states (message protocol) and 215,019 states (filter
 pipeline) with no error.
