@@ -63,8 +63,8 @@ Missing features and checks
        16+4 the induction did not close in about 10 minutes). It is not yet part of continuous integration.
    * - Layout
      - ``make pnr`` lays out one unit at a time at 32 entries and 256 filter sets, because no reduced size brings
-       the whole block near 40,000 cells. Only ``rhn_hazard`` (10,493 cells) is in the default unit list, and its
-       layout has not yet finished. The other units are not yet measured at these sizes. ``rhn_flow`` keeps its
+       the whole block near 40,000 cells. Only ``rhn_hazard`` is in the default unit list, and its layout passes.
+       The other units are not yet measured at these sizes. ``rhn_flow`` keeps its
        per-entry tables at 64 entries whatever ``NumEntries`` is, so it does not shrink with the tracker.
    * - Gate-level checks
      - ``make gate VARIANT=dmt`` (one top-level test in Verilator on the flattened netlist, and the reset check from

@@ -1,10 +1,11 @@
-# run by the flow after its final report, with the extracted parasitics loaded
-set report_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
-set report [open $report_file w]
+# run by the flow after its final report, with the extracted parasitics loaded; the flow sources it
+# inside a procedure, so the report name is kept in a global
+set ::signoff_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
+set report [open $::signoff_file w]
 close $report
 
 proc signoff_puts {text} {
-  set report [open $::report_file a]
+  set report [open $::signoff_file a]
   puts $report $text
   close $report
 }
@@ -12,17 +13,17 @@ proc signoff_puts {text} {
 # slack per corner
 foreach corner $::env(CORNERS) {
   signoff_puts "corner $corner setup"
-  report_checks -path_delay max -scenes $corner -format slack_only >> $report_file
+  report_checks -path_delay max -scenes $corner -format slack_only >> $::signoff_file
   signoff_puts "corner $corner hold"
-  report_checks -path_delay min -scenes $corner -format slack_only >> $report_file
+  report_checks -path_delay min -scenes $corner -format slack_only >> $::signoff_file
 }
 
 # worst paths per corner
 foreach corner $::env(CORNERS) {
   signoff_puts "paths $corner setup"
-  report_checks -path_delay max -scenes $corner -group_path_count 10 -format end >> $report_file
+  report_checks -path_delay max -scenes $corner -group_path_count 10 -format end >> $::signoff_file
   signoff_puts "paths $corner hold"
-  report_checks -path_delay min -scenes $corner -group_path_count 10 -format end >> $report_file
+  report_checks -path_delay min -scenes $corner -group_path_count 10 -format end >> $::signoff_file
 }
 
 # signal nets with two or more pins and no wire

@@ -75,7 +75,8 @@ make lint test elab mutants
 | full-size synthesis, rhn_top_dmt, slow corner before placement | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | make synth VARIANT=dmt |
 | full-size synthesis, rhn_top_axi | no negative slack at 360 MHz | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=axi |
 | synthesis of rhn_hazard alone, 32 entries | near 40,000 cells for one layout run | 10,493 cells | make pnr VARIANT=dmt UNIT=hazard |
-| layout of rhn_hazard alone, 32 entries | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet measured | make pnr VARIANT=dmt UNIT=hazard |
+| layout of rhn_hazard alone, 32 entries | every net routed, no router DRC violation | 10,696 cells, 1,629 um², 42% utilization, 0 unrouted nets, 0 DRC violations | make pnr VARIANT=dmt UNIT=hazard |
+| layout of rhn_hazard alone, worst slack after routing | no negative setup or hold slack at WC and BC | setup +992 ps (WC), +1,605 ps (BC); hold +42.7 ps (WC), +21.3 ps (BC) | make pnr VARIANT=dmt UNIT=hazard |
 | gate-level smoke test and reset from X, whole block at 32 entries and 256 sets | test passes, every control output known | not yet measured | make gate VARIANT=dmt |
 
 The throughput, exit and latency figures come from the dmt testbench. The synthesis figures were taken on the
