@@ -70,8 +70,8 @@ Missing features and checks
      - ``make gate VARIANT=dmt`` (one top-level test in Verilator on the flattened netlist, and the reset check from
        X in Icarus) has not yet completed on the whole block at the reduced sizes.
    * - Full-size synthesis figures
-     - The ``make synth`` figures in the README were taken on earlier RTL, and the cell count per unit of
-       ``make synth-units`` has not yet been measured.
+     - The ``make synth`` figures in the README were taken on earlier RTL. Only the cell count per unit of
+       ``make synth-units`` has been measured on the current RTL.
    * - Mutant shares of ingress, flow, snoop, dbuf, mem and cfg
      - Only the hazard and filter shares (six rows) are drawn and run. The other units are exercised only by the
        top-level testbench, whose build takes about five minutes a row, so their 24 rows would need about two

@@ -89,8 +89,22 @@ gate-level runs are described below.
 ``make synth`` maps the whole block at full size to ASAP7 cells and RAM macros and times it at the slow corner
 before placement. Only data pins are timed there, because the synchronized reset is one unbuffered net until
 placement. ``make synth-units`` synthesizes the same design with every unit kept as a module and gives the cell
-count per unit. Its total differs from the flat count because no logic is optimized across unit boundaries. The
-count per unit has not yet been measured on the current RTL.
+count per unit, macros included. Its total (416,434) differs from the flat count because no logic is optimized
+across unit boundaries.
+
+| instance | unit | cells, 64 entries and 1,024 sets |
+|---|---|---|
+| u_core.u_flow | rhn_flow | 106,932 |
+| u_core.u_sf | rhn_sf | 106,241 |
+| u_mem | rhn_mem_dmt | 61,929 |
+| u_core.u_snoop | rhn_snoop | 40,159 |
+| u_core.u_dbuf | rhn_dbuf | 39,132 |
+| u_core.u_ingress | rhn_ingress | 24,553 |
+| u_core.u_hazard | rhn_hazard | 20,505 |
+| u_core.u_cfg | rhn_cfg | 16,977 |
+| u_reset_sync | rhn_reset_sync | 5 |
+| u_core, top | rhn_core, rhn_top_dmt | 1 |
+| total | | 416,434 |
 
 About 30,000 cells route in an hour, so a layout run is kept near 40,000 cells. No reduced size brings the whole
 block there. The tracker can shrink to 32 entries (the least that its pools allow), but ``rhn_flow`` keeps its
