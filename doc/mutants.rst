@@ -418,7 +418,7 @@ measured.
      - ``update_invalidate: 1'b0,``
      - ``update_invalidate: 1'b1,``
      - random
-     - survived
+     - survived, equivalent
      - none
    * - m16
      - ``rhn_flow_engine.sv``
@@ -548,8 +548,7 @@ Equivalent and waived rows
 Three survivors of the top-level rows change only the value a register takes
 in reset, and a fourth changes a field that is always written again before it
 is read. None of them can change what is seen at the ports, so no test can kill
-them. m27 is proved equivalent, m06 and m14 are waived, and m15 is an open
-survivor.
+them. m15 and m27 are proved equivalent, and m06 and m14 are waived.
 
 .. list-table::
    :header-rows: 1
@@ -570,19 +569,13 @@ survivor.
        asynchronous load of its own output. After ``async2sync`` this is a
        combinational loop, so the miter below cannot be built for it.
    * - m15
-     - survivor, not proved
+     - equivalent
      - The allocation writes ``update_invalidate`` into the plan, and the
        decision or the snoop outcome writes it again in every cycle that sets
        ``update_pend_q``. An UPDATE is sent only while ``update_pend_q`` is
-       set, so the value written at allocation is never read in the slice.
-       The miter of ``rhn_flow`` is not proved. With every port of
-       ``rhn_flow`` left free, ABC reports a difference in frame 4 even with
-       each data output masked by its valid. In its trace (``bmc3``, five
-       frames) entries are allocated in every cycle and snoop results arrive
-       for entries that have sent no snoop, which the rest of the slice never
-       produces. The trace was read only that far. The row fails ``make
-       mutants`` until it is proved with the port rules of ``rhn_flow`` as
-       assumptions, or killed.
+       set, so the value written at allocation is never read. Proved by
+       ``mutants/equiv/m15/prove.sh`` under the port rules of ``rhn_flow``,
+       described below.
    * - m27
      - equivalent
      - ``beat_seen_q`` is read only for an entry whose ``home_pending_q`` is
@@ -601,6 +594,66 @@ copies share by induction and proves that the miter output never rises. For
 m27 this took about two minutes and ends in ``Networks are equivalent``. As a
 control, the same script on m25, a killed row of ``rhn_mem_dmt``, reports
 ``Networks are not equivalent`` in frame 3.
+
+m15 needs the port rules of ``rhn_flow``, because with every port free the
+miter of ``mutants/equiv/prove.sh`` reports a difference in frame 4, on a trace
+in which snoop results arrive for entries that sent no snoop.
+``mutants/equiv/m15/prove.sh`` builds its own miter. Gold ``rhn_flow`` and a
+copy of the ``rhn_flow`` files with the row applied and every module renamed
+are placed side by side in ``mutants/equiv/m15/miter.sv`` on the same inputs.
+Each valid output must be equal in both, and each payload while its valid is
+high. ``NumEntries`` is 4, and the package is cut to 4 entries (``MaxEntries``
+4, ``EntryIdWidth`` 2) in the build folder, because the entry masks and the
+plan table are sized by the package. The initial state is the state after one
+cycle of reset, and reset stays a free input afterwards.
+
+Helper registers in the miter follow the entries from the gold ports, and the
+inputs are constrained by the following assumptions while reset is released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Allowed only for
+   * - ``alloc_valid_i``
+     - an entry that is free, that is not allocated since its last
+       ``retire_valid_o``
+   * - ``sf_res_valid_i``
+     - an entry with a lookup accepted and not yet answered
+   * - ``snp_done_valid_i``
+     - an entry with a snoop job accepted and not yet answered
+   * - ``sf_done_valid_i``
+     - an entry with a lookup or an update accepted since its allocation
+   * - ``mem_data_valid_i``, ``mem_receipt_valid_i``, ``mem_accept_valid_i``
+     - an entry with a memory read accepted since its allocation
+   * - ``mem_write_sent_valid_i``
+     - an entry with a memory write accepted since its allocation
+   * - ``tx_done_valid_i``
+     - an entry with a data job accepted since its allocation
+   * - ``rsp_event_valid_i``, ``dat_event_valid_i``
+     - a live entry
+
+The port comparison alone is not inductive, so the asserted property also
+holds a strengthening, which is proved with it. The two plans may differ in
+``update_invalidate`` only for an entry without ``update_pend_q``. Such an
+entry is live, an entry in its first cycle after allocation has nothing
+pending, a picked update still has its request pending, and the hold
+registers of the two update queues are equal. Yosys writes the miter as an
+AIGER file, and ABC folds the assumptions into the property, merges the
+registers that the two copies share by ``scorr`` and runs ``pdr``. For m15
+``scorr`` leaves 691 of 3,175 registers, and ``pdr`` finds an inductive
+invariant, so the proof is unbounded. It ends in ``Property proved``. The
+whole script took about a minute on the shared machine, of which ABC took 18
+seconds, at a peak of 353 MB in Yosys and 60 MB in ABC.
+
+``prove.sh control`` applies a change that is not equivalent, writing 0 into
+``update_invalidate`` at the decision, which the UPDATE reads. The same script
+then reports a failure in frame 6, and the ports alone, checked by ``bmc3``
+without the strengthening, differ in frame 4. The killed rows m11
+(``rhn_flow.sv``) and m16 (``rhn_flow_engine.sv``) fail the same way, in
+frames 6 and 2, and their ports differ in frames 3 and 2. The assumptions are not proved of the units that drive these
+ports. The lookup and snoop rules are also checked in simulation by the
+assertions ``LookupResultExpected`` and ``SnoopDoneExpected`` of ``rhn_flow``.
 
 EQY cannot express these rows. Its partitions are cut at registers matched by
 name, whose next-state functions differ here by construction, and its
