@@ -60,9 +60,9 @@ Missing features and checks
      - ``make pnr`` has not been run. The reduced sizes in ``syn/syn.mk`` are not yet measured, and the design at
        those sizes is far above the 40,000-cell limit for a whole-block layout.
    * - Mutant m15
-     - m15 is proved equivalent only under the port rules of ``rhn_flow`` written as assumptions, at four
-       entries, and by ABC on a Yosys miter rather than by eqy or mcy. The rules are not proved of the units
-       that drive those ports. Both waivers are used, by m06 and m14, whose equivalence is argued but not proved
+     - m15 is proved equivalent at four entries, by ABC on a Yosys miter rather than by eqy or mcy, and only
+       under two port rules of ``rhn_flow`` (allocation of a free entry, snoop results for outstanding snoop
+       jobs) written as assumptions. The rules are not proved of the units that drive those ports. Both waivers are used, by m06 and m14, whose equivalence is argued but not proved
        by eqy or mcy. m27 is proved equivalent by a Yosys miter with ABC at a reduced size, not by eqy.
    * - Mutants on the axi variant
      - No row fell on ``rhn_mem_axi``, so ``make mutants`` builds no axi testbench and has not run one.

@@ -607,8 +607,10 @@ high. ``NumEntries`` is 4, and the package is cut to 4 entries (``MaxEntries``
 plan table are sized by the package. The initial state is the state after one
 cycle of reset, and reset stays a free input afterwards.
 
-Helper registers in the miter follow the entries from the gold ports, and the
-inputs are constrained by the following assumptions while reset is released.
+Two helper registers in the miter follow the entries from the gold ports, and
+two assumptions constrain the inputs while reset is released. Every other input
+is free, including lookup results, filter, memory and transmit events and
+inbound responses and data for any entry.
 
 .. list-table::
    :header-rows: 1
@@ -616,44 +618,32 @@ inputs are constrained by the following assumptions while reset is released.
    * - Input
      - Allowed only for
    * - ``alloc_valid_i``
-     - an entry that is free, that is not allocated since its last
-       ``retire_valid_o``
-   * - ``sf_res_valid_i``
-     - an entry with a lookup accepted and not yet answered
+     - an entry not allocated since its last ``retire_valid_o``
    * - ``snp_done_valid_i``
      - an entry with a snoop job accepted and not yet answered
-   * - ``sf_done_valid_i``
-     - an entry with a lookup or an update accepted since its allocation
-   * - ``mem_data_valid_i``, ``mem_receipt_valid_i``, ``mem_accept_valid_i``
-     - an entry with a memory read accepted since its allocation
-   * - ``mem_write_sent_valid_i``
-     - an entry with a memory write accepted since its allocation
-   * - ``tx_done_valid_i``
-     - an entry with a data job accepted since its allocation
-   * - ``rsp_event_valid_i``, ``dat_event_valid_i``
-     - a live entry
 
 The port comparison alone is not inductive, so the asserted property also
 holds a strengthening, which is proved with it. The two plans may differ in
-``update_invalidate`` only for an entry without ``update_pend_q``. Such an
-entry is live, an entry in its first cycle after allocation has nothing
-pending, a picked update still has its request pending, and the hold
+``update_invalidate`` only for an entry without ``update_pend_q``. An entry
+with a pending update, lookup or snoop is live, an outstanding snoop job has
+its ``snp_wait_q`` set, an entry in its first cycle after allocation has none
+of these, a picked update still has its request pending, and the hold
 registers of the two update queues are equal. Yosys writes the miter as an
 AIGER file, and ABC folds the assumptions into the property, merges the
 registers that the two copies share by ``scorr`` and runs ``pdr``. For m15
-``scorr`` leaves 691 of 3,175 registers, and ``pdr`` finds an inductive
+``scorr`` leaves 673 of 3,155 registers, and ``pdr`` finds an inductive
 invariant, so the proof is unbounded. It ends in ``Property proved``. The
-whole script took about a minute on the shared machine, of which ABC took 18
-seconds, at a peak of 353 MB in Yosys and 60 MB in ABC.
+whole script took about 75 seconds on the shared machine, of which ABC took 23
+seconds, at a peak of 340 MB in Yosys and 58 MB in ABC.
 
 ``prove.sh control`` applies a change that is not equivalent, writing 0 into
 ``update_invalidate`` at the decision, which the UPDATE reads. The same script
-then reports a failure in frame 6, and the ports alone, checked by ``bmc3``
+then reports a failure in frame 3, and the ports alone, checked by ``bmc3``
 without the strengthening, differ in frame 4. The killed rows m11
-(``rhn_flow.sv``) and m16 (``rhn_flow_engine.sv``) fail the same way, in
-frames 6 and 2, and their ports differ in frames 3 and 2. The assumptions are not proved of the units that drive these
-ports. The lookup and snoop rules are also checked in simulation by the
-assertions ``LookupResultExpected`` and ``SnoopDoneExpected`` of ``rhn_flow``.
+(``rhn_flow.sv``) and m16 (``rhn_flow_engine.sv``) fail the same way, both
+in frame 2, and their ports differ in frame 2. The assumptions are not proved
+of the units that drive these ports. The snoop rule is also checked in
+simulation by the assertion ``SnoopDoneExpected`` of ``rhn_flow``.
 
 EQY cannot express these rows. Its partitions are cut at registers matched by
 name, whose next-state functions differ here by construction, and its

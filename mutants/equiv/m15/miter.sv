@@ -148,49 +148,21 @@ module rhn_flow_miter
       (!gold.err_valid || gold.err == gate.err) &&
       gold.idle == gate.idle;
 
-  // entries as the neighbours see them, from the gold ports; a snoop or a lookup is answered
-  // exactly once, and the other events only name an entry that asked since its allocation
+  // entries as the neighbours see them, from the gold ports
   entry_mask_t live_q;
-  entry_mask_t lookup_q;
   entry_mask_t snoop_q;
-  entry_mask_t filter_q;
-  entry_mask_t read_q;
-  entry_mask_t write_q;
-  entry_mask_t data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q   <= '0;
-      lookup_q <= '0;
-      snoop_q  <= '0;
-      filter_q <= '0;
-      read_q   <= '0;
-      write_q  <= '0;
-      data_q   <= '0;
+      live_q  <= '0;
+      snoop_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < MaxEntries; entry++) begin
         if (gold.retire_valid && gold.retire == entry_id_t'(entry)) begin
-          live_q[entry]   <= 1'b0;
-          filter_q[entry] <= 1'b0;
-          read_q[entry]   <= 1'b0;
-          write_q[entry]  <= 1'b0;
-          data_q[entry]   <= 1'b0;
+          live_q[entry] <= 1'b0;
         end
         if (alloc_valid_i && alloc_i.entry == entry_id_t'(entry)) begin
           live_q[entry] <= 1'b1;
-        end
-
-        if (sf_res_valid_i && sf_res_i.entry == entry_id_t'(entry)) begin
-          lookup_q[entry] <= 1'b0;
-        end
-        if (gold.sf_lookup_valid && sf_lookup_ready_i &&
-            gold.sf_lookup.entry == entry_id_t'(entry)) begin
-          lookup_q[entry] <= 1'b1;
-          filter_q[entry] <= 1'b1;
-        end
-        if (gold.sf_update_valid && sf_update_ready_i &&
-            gold.sf_update.entry == entry_id_t'(entry)) begin
-          filter_q[entry] <= 1'b1;
         end
 
         if (snp_done_valid_i && snp_done_i.entry == entry_id_t'(entry)) begin
@@ -198,17 +170,6 @@ module rhn_flow_miter
         end
         if (gold.snp_job_valid && snp_job_ready_i && gold.snp_job.entry == entry_id_t'(entry)) begin
           snoop_q[entry] <= 1'b1;
-        end
-
-        if (gold.mem_read_valid && mem_read_ready_i && gold.mem_read.entry == entry_id_t'(entry)) begin
-          read_q[entry] <= 1'b1;
-        end
-        if (gold.mem_write_valid && mem_write_ready_i &&
-            gold.mem_write.entry == entry_id_t'(entry)) begin
-          write_q[entry] <= 1'b1;
-        end
-        if (gold.tx_job_valid && tx_job_ready_i && gold.tx_job.entry == entry_id_t'(entry)) begin
-          data_q[entry] <= 1'b1;
         end
       end
     end
@@ -218,18 +179,7 @@ module rhn_flow_miter
   always_comb begin
     if (rst_ni) begin
       assume (!alloc_valid_i || !live_q[alloc_i.entry]);
-      assume (!sf_res_valid_i || lookup_q[sf_res_i.entry]);
       assume (!snp_done_valid_i || snoop_q[snp_done_i.entry]);
-      assume (!mem_data_valid_i || read_q[mem_data_i.entry]);
-      assume (!mem_receipt_valid_i || read_q[mem_receipt_i.entry]);
-      assume (!mem_accept_valid_i || read_q[mem_accept_i.entry]);
-      assume (!mem_write_sent_valid_i || write_q[mem_write_sent_i.entry]);
-      assume (!tx_done_valid_i || data_q[tx_done_i]);
-      assume (!rsp_event_valid_i || live_q[rsp_event_i.entry]);
-      assume (!dat_event_valid_i || live_q[dat_event_i.entry]);
-      for (int unsigned bank = 0; bank < SfBanks; bank++) begin
-        assume (!sf_done_valid_i[bank] || filter_q[sf_done_i[bank].entry]);
-      end
     end
   end
 
