@@ -1,5 +1,4 @@
-// gold rhn_flow and the row's copy (rhn_flow_gate) on the same inputs, under the port rules of
-// the slice; every valid and every payload while its valid is high must be equal
+// gold rhn_flow and the row's copy (rhn_flow_gate) side by side
 module rhn_flow_miter
   import rhn_pkg::*;
 #(
@@ -184,8 +183,8 @@ module rhn_flow_miter
   end
 
   // Strengthening for the induction, proved together with the ports. The two plans may differ
-  // only in update_invalidate of an entry without a pending UPDATE, and such an entry gets one
-  // only from the decision or the snoop outcome, which write the field in the same cycle.
+  // only in update_invalidate of an entry without a pending UPDATE, and an UPDATE is set pending
+  // only by the decision or the snoop outcome, which write the field in the same cycle.
   logic held;
 
   always_comb begin
