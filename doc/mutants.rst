@@ -299,7 +299,10 @@ of the dmt top-level testbench from the schema copy, and the unit testbenches
 were reused from an earlier run of the same copy. The base runs and the 30
 mutant runs took about 30 seconds, and no single run took more than 3 seconds.
 The last run, with every testbench already built and the statuses below, took
-27 seconds and gave the results in the table. It fails on m15. From an empty
+27 seconds and gave the results in the table. It failed on m15, whose status
+was empty then. With the status set, ``mutants/run.sh m15`` reports m15 as
+``SURVIVED/equivalent`` and exits with 0. The other rows were not run again
+after that change. From an empty
 build folder the two unit testbenches are built as well, which took 48 and 136
 seconds on the same machine. A build on an idle two-core machine was not
 measured.
