@@ -299,7 +299,10 @@ of the dmt top-level testbench from the schema copy, and the unit testbenches
 were reused from an earlier run of the same copy. The base runs and the 30
 mutant runs took about 30 seconds, and no single run took more than 3 seconds.
 The last run, with every testbench already built and the statuses below, took
-27 seconds and gave the results in the table. It fails on m15. From an empty
+27 seconds and gave the results in the table. It failed on m15, whose status
+was empty then. With the status set, ``mutants/run.sh m15`` reports m15 as
+``SURVIVED/equivalent`` and exits with 0. The other rows were not run again
+after that change. From an empty
 build folder the two unit testbenches are built as well, which took 48 and 136
 seconds on the same machine. A build on an idle two-core machine was not
 measured.
@@ -418,7 +421,7 @@ measured.
      - ``update_invalidate: 1'b0,``
      - ``update_invalidate: 1'b1,``
      - random
-     - survived
+     - survived, equivalent
      - none
    * - m16
      - ``rhn_flow_engine.sv``
@@ -548,8 +551,7 @@ Equivalent and waived rows
 Three survivors of the top-level rows change only the value a register takes
 in reset, and a fourth changes a field that is always written again before it
 is read. None of them can change what is seen at the ports, so no test can kill
-them. m27 is proved equivalent, m06 and m14 are waived, and m15 is an open
-survivor.
+them. m15 and m27 are proved equivalent, and m06 and m14 are waived.
 
 .. list-table::
    :header-rows: 1
@@ -570,19 +572,13 @@ survivor.
        asynchronous load of its own output. After ``async2sync`` this is a
        combinational loop, so the miter below cannot be built for it.
    * - m15
-     - survivor, not proved
+     - equivalent
      - The allocation writes ``update_invalidate`` into the plan, and the
        decision or the snoop outcome writes it again in every cycle that sets
        ``update_pend_q``. An UPDATE is sent only while ``update_pend_q`` is
-       set, so the value written at allocation is never read in the slice.
-       The miter of ``rhn_flow`` is not proved. With every port of
-       ``rhn_flow`` left free, ABC reports a difference in frame 4 even with
-       each data output masked by its valid. In its trace (``bmc3``, five
-       frames) entries are allocated in every cycle and snoop results arrive
-       for entries that have sent no snoop, which the rest of the slice never
-       produces. The trace was read only that far. The row fails ``make
-       mutants`` until it is proved with the port rules of ``rhn_flow`` as
-       assumptions, or killed.
+       set, so the value written at allocation is never read. Proved by
+       ``mutants/equiv/m15/prove.sh`` under the port rules of ``rhn_flow``,
+       described below.
    * - m27
      - equivalent
      - ``beat_seen_q`` is read only for an entry whose ``home_pending_q`` is
@@ -601,6 +597,56 @@ copies share by induction and proves that the miter output never rises. For
 m27 this took about two minutes and ends in ``Networks are equivalent``. As a
 control, the same script on m25, a killed row of ``rhn_mem_dmt``, reports
 ``Networks are not equivalent`` in frame 3.
+
+m15 needs the port rules of ``rhn_flow``, because with every port free the
+miter of ``mutants/equiv/prove.sh`` reports a difference in frame 4, on a trace
+in which snoop results arrive for entries that sent no snoop.
+``mutants/equiv/m15/prove.sh`` builds its own miter. Gold ``rhn_flow`` and a
+copy of the ``rhn_flow`` files with the row applied and every module renamed
+are placed side by side in ``mutants/equiv/m15/miter.sv`` on the same inputs.
+Each valid output must be equal in both, and each payload while its valid is
+high. ``NumEntries`` is 4, and the package is cut to 4 entries (``MaxEntries``
+4, ``EntryIdWidth`` 2) in the build folder, because the entry masks and the
+plan table are sized by the package. The initial state is the state after one
+cycle of reset, and reset stays a free input afterwards.
+
+Two helper registers in the miter follow the entries from the gold ports, and
+two assumptions constrain the inputs while reset is released. Every other input
+is free, including lookup results, filter, memory and transmit events and
+inbound responses and data for any entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Allowed only for
+   * - ``alloc_valid_i``
+     - an entry not allocated since its last ``retire_valid_o``
+   * - ``snp_done_valid_i``
+     - an entry with a snoop job accepted and not yet answered
+
+The port comparison alone is not inductive, so the asserted property also
+holds a strengthening, which is proved with it. The two plans may differ in
+``update_invalidate`` only for an entry without ``update_pend_q``. An entry
+with a pending update, lookup or snoop is live, an outstanding snoop job has
+its ``snp_wait_q`` set, an entry in its first cycle after allocation has none
+of these, a picked update still has its request pending, and the hold
+registers of the two update queues are equal. Yosys writes the miter as an
+AIGER file, and ABC folds the assumptions into the property, merges the
+registers that the two copies share by ``scorr`` and runs ``pdr``. For m15
+``scorr`` leaves 673 of 3,155 registers, and ``pdr`` finds an inductive
+invariant, so the proof is unbounded. It ends in ``Property proved``. The
+whole script took about 75 seconds on the shared machine, of which ABC took 23
+seconds, at a peak of 340 MB in Yosys and 58 MB in ABC.
+
+``prove.sh control`` applies a change that is not equivalent, writing 0 into
+``update_invalidate`` at the decision, which the UPDATE reads. The same script
+then reports a failure in frame 3, and the ports alone, checked by ``bmc3``
+without the strengthening, differ in frame 4. The killed rows m11
+(``rhn_flow.sv``) and m16 (``rhn_flow_engine.sv``) fail the same way, both
+in frame 2, and their ports differ in frame 2. The assumptions are not proved
+of the units that drive these ports. The snoop rule is also checked in
+simulation by the assertion ``SnoopDoneExpected`` of ``rhn_flow``.
 
 EQY cannot express these rows. Its partitions are cut at registers matched by
 name, whose next-state functions differ here by construction, and its
