@@ -56,7 +56,7 @@ Each test or run is followed by its status.
        cycles.
      - serious
      - Three pools refilled in order at retirement: victim reserve (4),
-       walker pool (20, only while a walk runs), general pool for accepts and
+       walker pool (10, only while a walk runs), general pool for accepts and
        grants.
      - ``saturation_small_filter`` with nearly every miss evicting
        (passes), ``victim_burst`` (passes),

@@ -1436,7 +1436,7 @@ Free entries are counted in three pools.
      - 4 free entries
      - Victim BIs.
    * - Walker pool
-     - 20 entries, free ones and live walker BIs together, only while a walk
+     - 10 entries, free ones and live walker BIs together, only while a walk
        runs
      - Walker BIs.
    * - General
@@ -1453,7 +1453,7 @@ pool holds the rest. For the pools, a walk runs from the
 end of its drain until its status bits clear (see Reconfiguration). When it
 ends, the free walker-pool entries join the general pool, and so do the
 entries of walker BIs as they retire. With 64 entries the general pool thus
-holds 60 entries and 40 while a walk runs, and neither grants nor a retry
+holds 60 entries and 50 while a walk runs, and neither grants nor a retry
 storm can take the entries that BIs need.
 
 Victim BIs and the reserve

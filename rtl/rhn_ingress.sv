@@ -5,7 +5,7 @@ module rhn_ingress
 #(
     parameter int unsigned       NumEntries    = 64,
     parameter int unsigned       VictimReserve = 4,
-    parameter int unsigned       WalkerPool    = 20,
+    parameter int unsigned       WalkerPool    = 10,
     parameter int unsigned       RxDepth       = 8,
     parameter node_id_t          HomeNodeId    = 7'd32,
     parameter logic        [2:0] SliceId       = 3'd0

@@ -5,7 +5,7 @@ module rhn_ingress_alloc
 #(
     parameter  int unsigned NumEntries    = 64,
     parameter  int unsigned VictimReserve = 4,
-    parameter  int unsigned WalkerPool    = 20,
+    parameter  int unsigned WalkerPool    = 10,
     localparam int unsigned CountWidth    = $clog2(MaxEntries + 1)
 ) (
     input  logic                         clk_i,

@@ -1,6 +1,6 @@
   // AXI4 memory controller behind rhn_top_axi
   localparam int AxiIdWidth = 7;
-  localparam int AxiWriteSlots = 16;
+  localparam int AxiWriteSlots = 32;
   localparam logic [1:0] AxiOkay = 2'b00;
   localparam logic [1:0] AxiSlvErr = 2'b10;
   localparam logic [1:0] AxiDecErr = 2'b11;
