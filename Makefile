@@ -8,6 +8,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 RUMUR ?= rumur
+SBY ?= sby
 CC ?= cc
 
 RTL_INC := -Irtl
@@ -62,7 +63,6 @@ coverage:
 	@$(MAKE) --no-print-directory -f dv/cov/cov.mk VARIANT=$(VARIANT) SEED=$(SEED) \
 	  BUILD=$(BUILD)/cov JOBS=$(JOBS) run
 
-SBY ?= sby
 
 # formal: every SymbiYosys task must end in PASS, and each harness then runs its concurrent
 # assertions under Verilator with random stimulus; tasks run JOBS at a time
