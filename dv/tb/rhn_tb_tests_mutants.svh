@@ -7,6 +7,7 @@ task automatic check_reset_values(string when);
                                 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000,
                                 32'h0000_0000, 32'h0000_0000, 32'h0000_0000};
   logic [31:0] value;
+  if (AxiVariant) expected[2] = 32'h0000_0000;
   foreach (addresses[i]) begin
     apb_read(addresses[i], value);
     if (value != expected[i])
