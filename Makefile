@@ -57,10 +57,9 @@ top:
 	@$(MAKE) --no-print-directory -f dv/tb/tb.mk VARIANT=$(VARIANT) TEST=$(TEST) SEED=$(SEED) \
 	  BUILD=$(BUILD)/tb_$(VARIANT) JOBS=$(JOBS) run
 
-# line, branch and cover-point coverage of the dmt build over the top-level tests
+# coverage: both variants' top-level tests merged into one figure, whatever VARIANT is
 coverage:
-	@$(MAKE) --no-print-directory -f dv/cov/cov.mk VARIANT=$(VARIANT) SEED=$(SEED) \
-	  BUILD=$(BUILD)/cov JOBS=$(JOBS) run
+	@$(MAKE) --no-print-directory -f dv/cov/cov.mk SEED=$(SEED) BUILD=$(BUILD)/cov JOBS=$(JOBS) run
 
 SBY ?= sby
 

@@ -66,7 +66,7 @@ def read_data(path):
     with open(path, encoding="utf-8", errors="surrogateescape") as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.rstrip("\n")
-            if not line or line.startswith("#"):
+            if number == 1 and line.startswith("# SystemC::Coverage-"):
                 continue
             match = entry.match(line)
             if not match:
@@ -185,16 +185,20 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
     parser.add_argument("--annotated", required=True)
-    parser.add_argument("--filelist", required=True)
+    parser.add_argument("--filelist", action="append", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known-miss", required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--uncovered", type=int, default=12)
     args = parser.parse_args()
 
-    rtl_files = [f for f in read_filelist(args.filelist) if f.startswith("rtl/")]
-    if not rtl_files:
-        raise ParseError(f"{args.filelist}: no RTL files")
+    # the union of both tops, each file once
+    rtl_files = []
+    for filelist in args.filelist:
+        files = [f for f in read_filelist(filelist) if f.startswith("rtl/")]
+        if not files:
+            raise ParseError(f"{filelist}: no RTL files")
+        rtl_files += [f for f in files if f not in rtl_files]
     for name in rtl_files:
         if not os.path.isfile(name):
             raise ParseError(f"{name}: listed but missing")
@@ -284,17 +288,16 @@ def main():
     scopes = sorted({unit_of(n) for n in rtl_files}, key=order.index) + ["overall"]
     for scope in scopes:
         total = totals[scope]
+        # only the overall figures gate, and a listed miss never waives them
         status = []
         for metric, label in (("lines", "line"), ("branches", "branch")):
             value = percent(*total[metric])
+            known = known_figures.get((scope, label))
             if value < TARGET:
-                known = known_figures.get((scope, label))
-                if known:
-                    status.append(f"{label} known miss ({known[0]} listed)")
-                else:
-                    status.append(f"{label} below {TARGET:.0f}%")
+                status.append(f"{label} below {TARGET:.0f}%" + (f" ({known[0]} listed)" if known else ""))
+                if scope == "overall":
                     failed = True
-            elif (scope, label) in known_figures:
+            elif known:
                 status.append(f"{label} listed as a miss but met")
         out.append(f"{scope:10} {total['lines'][0]:>7}/{total['lines'][1]:<7} "
                    f"{percent(*total['lines']):>7.1f} "
@@ -342,6 +345,17 @@ def main():
         out.append(f"{title:40} {instances:>9} {count:>10}  {status}")
     hit = sum(1 for value in covers.values() if value[0])
     out.append(f"cover points hit: {hit}/{len(covers)}")
+    names = {label for _, label in covers}
+    for label in sorted(set(known_covers) - names):
+        out.append(f"known miss {label} is not a cover point in the coverage data")
+        failed = True
+
+    out.append("")
+    out.append("cover points not hit")
+    for (name, label), (count, _, line) in sorted(covers.items()):
+        if not count:
+            listed = "listed" if label in known_covers else "not listed"
+            out.append(f"  {os.path.basename(name)}:{line} {label} ({listed})")
 
     text = "\n".join(out) + "\n"
     with open(args.report, "w") as handle:
