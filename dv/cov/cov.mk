@@ -68,6 +68,7 @@ $(BUILD)/%/obj/Vrhn_tb: $(TB_SOURCES) $(TB_INCLUDES) $(MODEL_SOURCES) \
 
 # every run of make top TEST=all for both variants, JOBS at a time, each writing its own data file
 # the random tests go first because they are the longest
+# only passing runs are merged, and a failure still ends in the summary so that the figures are seen
 run: build
 	@rm -rf $(BUILD)/dat $(BUILD)/logs $(BUILD)/annotated $(MERGED) $(BUILD)/times.txt
 	@mkdir -p $(BUILD)/dat $(BUILD)/logs
@@ -86,22 +87,25 @@ run: build
 	    +verilator+coverage+file+$(BUILD)/dat/$$v.$$t.$$s.dat > $(BUILD)/logs/$$v.$$t.$$s.log 2>&1; \
 	  echo "$$v $$t $$s $$(( $$(date +%s) - begin ))" >> $(BUILD)/times.txt' run < $(BUILD)/runs.txt; \
 	echo "cov: $$(wc -l < $(BUILD)/runs.txt) runs in $$(( $$(date +%s) - start )) s"; \
-	failed=0; \
+	failed=0; passed=""; \
 	for r in $$runs; do \
 	  v=$${r%%:*}; r=$${r#*:}; t=$${r%%:*}; s=$${r#*:}; \
 	  log=$(BUILD)/logs/$$v.$$t.$$s.log; dat=$(BUILD)/dat/$$v.$$t.$$s.dat; \
 	  reason=$$(awk -v t=$$t -v tv=$$t:$$v '$$1 == t || $$1 == tv { $$1 = ""; sub(/^ +/, ""); print; exit }' \
 	    $(KNOWN_FAILING)); \
 	  if grep -q "^TEST $$t SEED $$s PASSED" $$log; then \
+	    passed="$$passed $$dat"; \
 	    if [ -n "$$reason" ]; then echo "XPASS $$v $$t seed $$s"; else echo "PASS $$v $$t seed $$s"; fi; \
 	  elif [ -n "$$reason" ]; then echo "KNOWN FAIL $$v $$t seed $$s ($$reason)"; \
 	  else echo "FAIL $$v $$t seed $$s ($$log)"; failed=1; fi; \
 	  if ! grep -q "^C '" $$dat 2>/dev/null; then echo "cov: no coverage data from $$v $$t seed $$s"; failed=1; fi; \
 	done; \
-	if [ $$failed -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi
-	@$(VERILATOR_COVERAGE) --write $(MERGED) $(BUILD)/dat/*.dat
-	@$(VERILATOR_COVERAGE) --annotate $(BUILD)/annotated --annotate-all --annotate-min 1 $(MERGED) \
-	  > $(BUILD)/annotate.log
-	@$(PYTHON) $(COV_DIR)/summary.py --data $(MERGED) --annotated $(BUILD)/annotated \
+	if [ -z "$$passed" ]; then echo "cov: no test passed"; echo "coverage: FAILED"; exit 1; fi; \
+	$(VERILATOR_COVERAGE) --write $(MERGED) $$passed || exit 1; \
+	$(VERILATOR_COVERAGE) --annotate $(BUILD)/annotated --annotate-all --annotate-min 1 $(MERGED) \
+	  > $(BUILD)/annotate.log || exit 1; \
+	$(PYTHON) $(COV_DIR)/summary.py --data $(MERGED) --annotated $(BUILD)/annotated \
 	  --filelist $(RTL_F_dmt) --filelist $(RTL_F_axi) --exclusions $(COV_DIR)/exclusions.txt \
-	  --known-miss $(COV_DIR)/known_miss.txt --report $(BUILD)/summary.txt
+	  --known-miss $(COV_DIR)/known_miss.txt --report $(BUILD)/summary.txt || failed=1; \
+	if [ $$failed -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi; \
+	echo "coverage: PASSED"

@@ -194,11 +194,16 @@ def main():
 
     # the union of both tops, each file once
     rtl_files = []
+    listed = {}
     for filelist in args.filelist:
-        files = [f for f in read_filelist(filelist) if f.startswith("rtl/")]
-        if not files:
+        listed[filelist] = [f for f in read_filelist(filelist) if f.startswith("rtl/")]
+        if not listed[filelist]:
             raise ParseError(f"{filelist}: no RTL files")
-        rtl_files += [f for f in files if f not in rtl_files]
+        rtl_files += [f for f in listed[filelist] if f not in rtl_files]
+    own_files = {}
+    for filelist, names in listed.items() if len(listed) > 1 else ():
+        others = {f for other, list_files in listed.items() if other != filelist for f in list_files}
+        own_files[filelist] = [f for f in names if f not in others]
     for name in rtl_files:
         if not os.path.isfile(name):
             raise ParseError(f"{name}: listed but missing")
@@ -275,6 +280,12 @@ def main():
     if totals["overall"]["lines"][1] == 0 or totals["overall"]["branches"][1] == 0:
         raise ParseError("no RTL line or branch points found")
 
+    # a file of one top only without points means that variant gave no data
+    for filelist, own in own_files.items():
+        for name in own:
+            if not files[name]["lines"][1]:
+                raise ParseError(f"{name}: no coverage points, although {filelist} lists it")
+
     for name in rtl_files:
         base = os.path.basename(name)
         if files[name]["lines"][1] and not os.path.isfile(os.path.join(args.annotated, base)) \
@@ -330,7 +341,7 @@ def main():
             out.append(f"  {os.path.basename(name)}: {shown}")
 
     out.append("")
-    out.append(f"{'cover point':40} {'instances':>9} {'count':>10}  status")
+    out.append(f"{'cover point':56} {'instances':>9} {'count':>10}  status")
     if not covers:
         raise ParseError("no cover points in the coverage data")
     for (name, label), (count, instances, line) in sorted(covers.items()):
@@ -342,7 +353,7 @@ def main():
         else:
             status = "NOT HIT"
             failed = True
-        out.append(f"{title:40} {instances:>9} {count:>10}  {status}")
+        out.append(f"{title:56} {instances:>9} {count:>10}  {status}")
     hit = sum(1 for value in covers.values() if value[0])
     out.append(f"cover points hit: {hit}/{len(covers)}")
     names = {label for _, label in covers}
@@ -362,9 +373,9 @@ def main():
         handle.write(text)
     sys.stdout.write(text)
     if failed:
-        print("coverage: FAILED")
+        print("coverage figures: not met")
         return 1
-    print("coverage: PASSED")
+    print("coverage figures: met")
     return 0
 
 
