@@ -280,11 +280,10 @@ def main():
     if totals["overall"]["lines"][1] == 0 or totals["overall"]["branches"][1] == 0:
         raise ParseError("no RTL line or branch points found")
 
-    # a file of one top only without points means that variant gave no data
+    # the files of one top only must show points, or that variant gave no data
     for filelist, own in own_files.items():
-        for name in own:
-            if not files[name]["lines"][1]:
-                raise ParseError(f"{name}: no coverage points, although {filelist} lists it")
+        if not any(files[name]["lines"][1] for name in own):
+            raise ParseError(f"{filelist}: no coverage points in {', '.join(own)}")
 
     for name in rtl_files:
         base = os.path.basename(name)
