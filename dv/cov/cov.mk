@@ -29,6 +29,8 @@ RANDOM_SEEDS := $(call tb_var,dmt,RANDOM_SEEDS)
 KNOWN_FAILING := $(call tb_var,dmt,KNOWN_FAILING)
 TEST_TIMEOUT := $(call tb_var,dmt,TEST_TIMEOUT)
 
+LONG_TESTS := config_toggle_under_traffic domain_exit_under_load victim_window victim_insert_same_cycle
+
 COV_FLAGS := --coverage-line --coverage-user
 BINS := $(foreach v,$(VARIANTS),$(BUILD)/$(v)/obj/Vrhn_tb)
 MERGED := $(BUILD)/merged.dat
@@ -67,7 +69,7 @@ $(BUILD)/%/obj/Vrhn_tb: $(TB_SOURCES) $(TB_INCLUDES) $(MODEL_SOURCES) \
 	  > $(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 # every run of make top TEST=all for both variants, JOBS at a time, each writing its own data file
-# the random tests go first because they are the longest
+# the longest runs start first, so that they do not set the wall time at the end of the list
 # only passing runs are merged, and a failure still ends in the summary so that the figures are seen
 run: build
 	@rm -rf $(BUILD)/dat $(BUILD)/logs $(BUILD)/annotated $(MERGED) $(BUILD)/times.txt
@@ -75,7 +77,14 @@ run: build
 	@runs=""; \
 	for v in $(VARIANTS); do \
 	  case $$v in dmt) tests="$(TESTS_dmt)";; axi) tests="$(TESTS_axi)";; esac; \
-	  for s in $(RANDOM_SEEDS); do for t in $(RANDOM_TESTS); do runs="$$runs $$v:$$t:$$s"; done; done; \
+	  for t in $(LONG_TESTS); do \
+	    case " $$tests " in *" $$t "*) runs="$$runs $$v:$$t:$(SEED)";; esac; \
+	  done; \
+	done; \
+	for v in $(VARIANTS); do \
+	  case $$v in dmt) tests="$(TESTS_dmt)";; axi) tests="$(TESTS_axi)";; esac; \
+	  for s in $(RANDOM_SEEDS); do for t in $(RANDOM_TESTS); do \
+	    case " $$runs " in *" $$v:$$t:$$s "*) ;; *) runs="$$runs $$v:$$t:$$s";; esac; done; done; \
 	  for t in $$tests; do \
 	    case " $$runs " in *" $$v:$$t:$(SEED) "*) ;; *) runs="$$runs $$v:$$t:$(SEED)";; esac; \
 	  done; \
