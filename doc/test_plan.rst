@@ -443,3 +443,122 @@ Tests
        and ReadShared, with DMT on and off. The reads must wait for the
        write and return the latest data.
      - several accesses waiting on one line
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of each variant with line
+and user coverage (``--coverage-line --coverage-user``), the two builds side
+by side. It then runs the test list of both variants, exactly as
+``make top TEST=all`` would, JOBS at a time, and merges the data of the
+passing runs into one file. Lines and branches are counted over the RTL of
+both tops. rhn_mem_dmt is therefore counted from the dmt runs, rhn_mem_axi
+from the axi runs and the common units from both. The cover points are the
+``RHN_COVER`` properties of the RTL, read by name from the coverage data.
+``VARIANT`` has no effect on this target.
+
+The target fails in any of these cases:
+
+- The overall line or branch coverage is below 90%.
+- A cover point is not hit and is not listed with a reason in
+  ``dv/cov/known_miss.txt``, or a listed name is not a cover point.
+- A test fails that is not listed in ``dv/tests/cases/known_failing.txt``.
+- A run writes no coverage data, or the files of one top show no points.
+- A line of the coverage data, the exclusions or the known misses cannot be
+  parsed.
+
+A unit below 90% is marked in the printed table but does not fail the run.
+The data of a failing run is left out of the merge, listed or not, because
+the lines it reached were not checked. The summary, with the lines not
+reached and the branches not taken per file, is written to
+``build/cov/summary.txt``, and the annotated sources to
+``build/cov/annotated``.
+
+Each exclusion in ``dv/cov/exclusions.txt`` gives a file pattern, the first
+line of the excluded region and the reason. The only one is the checker
+state of the concurrent assertions (the ``RHN_ASSERTIONS_ON`` regions),
+which is left out of synthesis and whose error arms are reached only when an
+assertion fires.
+
+Results
+~~~~~~~
+
+``make coverage JOBS=8`` on seed 1, with the random tests on seeds 1 to 3,
+ran 124 runs and gave the figures below. The run as a whole failed, because
+15 runs failed that are not listed as known failures and 7 cover points were
+not hit. The failing runs, which were not merged, are throughput,
+throughput_saturation, domain_exit_under_load, reset_mid_traffic and
+config_toggle_under_traffic on both variants, and errors, reset,
+reset_link_credits, register_reset_values and axi_mem_errors on axi.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ingress
+     - 107/107 (100.0%)
+     - 69/70 (98.6%)
+   * - hazard
+     - 38/38 (100.0%)
+     - 18/20 (90.0%)
+   * - sf
+     - 131/131 (100.0%)
+     - 66/66 (100.0%)
+   * - flow
+     - 332/345 (96.2%)
+     - 156/158 (98.7%)
+   * - snoop
+     - 51/56 (91.1%)
+     - 46/50 (92.0%)
+   * - dbuf
+     - 22/22 (100.0%)
+     - 32/32 (100.0%)
+   * - mem
+     - 134/149 (89.9%)
+     - 192/200 (96.0%)
+   * - cfg
+     - 107/113 (94.7%)
+     - 94/100 (94.0%)
+   * - top
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+   * - lib
+     - 47/47 (100.0%)
+     - 42/42 (100.0%)
+   * - overall
+     - 971/1010 (96.1%)
+     - 719/742 (96.9%)
+
+Of the 76 cover points, 69 were hit. These were not: ``ReadsThrottled`` and
+``ResultBackpressure`` (rhn_cfg_walker), ``TwoErrors`` (rhn_flow_events),
+``DirtyDataDiscarded`` (rhn_flow_outcome), ``TailRetiresInChain``
+(rhn_hazard), ``ChainOfTwoWaiters`` (rhn_mem_order) and ``ErrorDropped``
+(rhn_snoop). The first two are reached only by tests that failed in this
+run. The lines of rhn_mem_axi not reached (69.4%) are its error responses,
+which only the failing axi_mem_errors and errors tests drive.
+
+Run time
+~~~~~~~~
+
+On eight shared cores under a load of about 15 to 22, the two instrumented
+builds took 25 and 28 minutes side by side with two jobs each. Nearly all of
+that is the C++ compile of the testbench module. The 124 runs then took
+between 166 and 335 seconds with JOBS=8 and 265 to 272 seconds of CPU time,
+and the merge and summary took a few seconds. The longest runs are the two
+config_toggle_under_traffic runs (86 to 314 seconds each while they fail),
+so they start first and set the wall time of the runs.
+
+A second build of both testbenches from clean, with ``make coverage JOBS=4``,
+spent more than 16 minutes of CPU time on the testbench module of each
+variant and had not finished within 27 minutes. On two free cores the two
+builds run side by side, one core each, so ``make coverage`` is estimated at
+20 minutes or more, of which about 3 minutes are runs. That is too slow to
+run beside ``make test`` within the half hour of that CI stage.
+
+The top-level part of ``make test`` builds the same testbench without
+coverage and runs the same tests of one variant. Where both targets run in
+one CI stage, the coverage binaries can serve as the top-level test of both
+variants, which saves one testbench build and runs the random seeds once.
