@@ -546,17 +546,18 @@ Run time
 On eight shared cores under a load of about 15 to 22, the two instrumented
 builds took 25 and 28 minutes side by side with two jobs each. Nearly all of
 that is the C++ compile of the testbench module. The 124 runs then took
-between 166 and 335 seconds with JOBS=8 and 265 to 272 seconds of CPU time,
+between 166 and 335 seconds with JOBS=8 and about 270 seconds of CPU time,
 and the merge and summary took a few seconds. The longest runs are the two
 config_toggle_under_traffic runs (86 to 314 seconds each while they fail),
 so they start first and set the wall time of the runs.
 
-A second build of both testbenches from clean, with ``make coverage JOBS=4``,
-spent more than 16 minutes of CPU time on the testbench module of each
-variant and had not finished within 27 minutes. On two free cores the two
-builds run side by side, one core each, so ``make coverage`` is estimated at
-20 minutes or more, of which about 3 minutes are runs. That is too slow to
-run beside ``make test`` within the half hour of that CI stage.
+A second run from clean, ``make coverage JOBS=4``, took 34 minutes of wall
+time and 57 minutes of CPU time. The builds took 30 and 32 minutes and the
+124 runs 100 seconds, and the compile of the testbench module alone took
+about 19 minutes of CPU time per variant. On two free cores the two builds
+run side by side, one core each, so ``make coverage`` is estimated at
+about 30 minutes. That is too slow to run beside ``make test`` within the
+half hour of that CI stage.
 
 The top-level part of ``make test`` builds the same testbench without
 coverage and runs the same tests of one variant. Where both targets run in
