@@ -66,7 +66,7 @@ def read_data(path):
     with open(path, encoding="utf-8", errors="surrogateescape") as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.rstrip("\n")
-            if not line or line.startswith("#"):
+            if number == 1 and line.startswith("# SystemC::Coverage-"):
                 continue
             match = entry.match(line)
             if not match:
@@ -185,16 +185,25 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
     parser.add_argument("--annotated", required=True)
-    parser.add_argument("--filelist", required=True)
+    parser.add_argument("--filelist", action="append", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known-miss", required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--uncovered", type=int, default=12)
     args = parser.parse_args()
 
-    rtl_files = [f for f in read_filelist(args.filelist) if f.startswith("rtl/")]
-    if not rtl_files:
-        raise ParseError(f"{args.filelist}: no RTL files")
+    # the union of both tops, each file once
+    rtl_files = []
+    listed = {}
+    for filelist in args.filelist:
+        listed[filelist] = [f for f in read_filelist(filelist) if f.startswith("rtl/")]
+        if not listed[filelist]:
+            raise ParseError(f"{filelist}: no RTL files")
+        rtl_files += [f for f in listed[filelist] if f not in rtl_files]
+    own_files = {}
+    for filelist, names in listed.items() if len(listed) > 1 else ():
+        others = {f for other, list_files in listed.items() if other != filelist for f in list_files}
+        own_files[filelist] = [f for f in names if f not in others]
     for name in rtl_files:
         if not os.path.isfile(name):
             raise ParseError(f"{name}: listed but missing")
@@ -271,6 +280,11 @@ def main():
     if totals["overall"]["lines"][1] == 0 or totals["overall"]["branches"][1] == 0:
         raise ParseError("no RTL line or branch points found")
 
+    # the files of one top only must show points, or that variant gave no data
+    for filelist, own in own_files.items():
+        if not any(files[name]["lines"][1] for name in own):
+            raise ParseError(f"{filelist}: no coverage points in {', '.join(own)}")
+
     for name in rtl_files:
         base = os.path.basename(name)
         if files[name]["lines"][1] and not os.path.isfile(os.path.join(args.annotated, base)) \
@@ -284,17 +298,16 @@ def main():
     scopes = sorted({unit_of(n) for n in rtl_files}, key=order.index) + ["overall"]
     for scope in scopes:
         total = totals[scope]
+        # only the overall figures gate, and a listed miss never waives them
         status = []
         for metric, label in (("lines", "line"), ("branches", "branch")):
             value = percent(*total[metric])
+            known = known_figures.get((scope, label))
             if value < TARGET:
-                known = known_figures.get((scope, label))
-                if known:
-                    status.append(f"{label} known miss ({known[0]} listed)")
-                else:
-                    status.append(f"{label} below {TARGET:.0f}%")
+                status.append(f"{label} below {TARGET:.0f}%" + (f" ({known[0]} listed)" if known else ""))
+                if scope == "overall":
                     failed = True
-            elif (scope, label) in known_figures:
+            elif known:
                 status.append(f"{label} listed as a miss but met")
         out.append(f"{scope:10} {total['lines'][0]:>7}/{total['lines'][1]:<7} "
                    f"{percent(*total['lines']):>7.1f} "
@@ -327,7 +340,7 @@ def main():
             out.append(f"  {os.path.basename(name)}: {shown}")
 
     out.append("")
-    out.append(f"{'cover point':40} {'instances':>9} {'count':>10}  status")
+    out.append(f"{'cover point':56} {'instances':>9} {'count':>10}  status")
     if not covers:
         raise ParseError("no cover points in the coverage data")
     for (name, label), (count, instances, line) in sorted(covers.items()):
@@ -339,18 +352,29 @@ def main():
         else:
             status = "NOT HIT"
             failed = True
-        out.append(f"{title:40} {instances:>9} {count:>10}  {status}")
+        out.append(f"{title:56} {instances:>9} {count:>10}  {status}")
     hit = sum(1 for value in covers.values() if value[0])
     out.append(f"cover points hit: {hit}/{len(covers)}")
+    names = {label for _, label in covers}
+    for label in sorted(set(known_covers) - names):
+        out.append(f"known miss {label} is not a cover point in the coverage data")
+        failed = True
+
+    out.append("")
+    out.append("cover points not hit")
+    for (name, label), (count, _, line) in sorted(covers.items()):
+        if not count:
+            listed = "listed" if label in known_covers else "not listed"
+            out.append(f"  {os.path.basename(name)}:{line} {label} ({listed})")
 
     text = "\n".join(out) + "\n"
     with open(args.report, "w") as handle:
         handle.write(text)
     sys.stdout.write(text)
     if failed:
-        print("coverage: FAILED")
+        print("coverage figures: not met")
         return 1
-    print("coverage: PASSED")
+    print("coverage figures: met")
     return 0
 
 
