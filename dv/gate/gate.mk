@@ -28,6 +28,9 @@ CELL_LIBS := $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_TT_nld
 MACRO_LIBS := $(foreach macro,fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64,$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 MODELS := $(shell grep -v '^\s*$$' dv/models/models.f)
 
+# msb of every flit and AXI vector port, read from the netlist's declarations
+PORT_WIDTHS := $(shell sed -nE 's/^[[:space:]]*(input|output)[[:space:]]+\[([0-9]+):0\][[:space:]]+([a-z_]*flit_[io]|m_axi_[a-z]+_[io]);/-DW_\3=\2/p' $(NETLIST) 2>/dev/null)
+
 ifeq ($(VARIANT),axi)
 RESET_DEFINES := -DRHN_AXI
 endif
@@ -43,7 +46,8 @@ netlist:
 # Icarus from X: every flop starts unknown and the reset alone must make the control outputs known
 reset: netlist
 	@mkdir -p $(BUILD)
-	$(IVERILOG) -g2012 $(RESET_DEFINES) -o $(BUILD)/reset.vvp -s rhn_gate_reset_tb rtl/rhn_pkg.sv \
+	@if [ -z "$(PORT_WIDTHS)" ]; then echo "gate: no port widths found in $(NETLIST)"; exit 1; fi
+	$(IVERILOG) -g2012 $(RESET_DEFINES) $(PORT_WIDTHS) -o $(BUILD)/reset.vvp -s rhn_gate_reset_tb \
 	  $(CELL_MODELS) $(MODELS) $(NETLIST) dv/gate/rhn_gate_reset_tb.sv > $(BUILD)/reset_build.log 2>&1 || \
 	  { tail -20 $(BUILD)/reset_build.log; exit 1; }
 	$(VVP) -n $(BUILD)/reset.vvp > $(BUILD)/reset.log 2>&1 || { tail -20 $(BUILD)/reset.log; exit 1; }

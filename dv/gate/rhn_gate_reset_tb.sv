@@ -1,7 +1,8 @@
 `timescale 1ns / 1ps
 
+// Icarus cannot read rhn_pkg, so the flit and AXI port widths come from the
+// netlist's own port declarations as W_<port> defines set by gate.mk.
 module rhn_gate_reset_tb;
-  import rhn_pkg::*;
 
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned CheckCycles = 200;
@@ -17,9 +18,9 @@ module rhn_gate_reset_tb;
   logic [11:0] paddr = '0;
   logic [31:0] pwdata = '0;
   logic [3:0] pstrb = '0;
-  req_flit_t rxreq_flit = '0;
-  rsp_flit_t rxrsp_flit = '0;
-  dat_flit_t rxdat_flit = '0;
+  logic [`W_rxreq_flit_i:0] rxreq_flit = '0;
+  logic [`W_rxrsp_flit_i:0] rxrsp_flit = '0;
+  logic [`W_rxdat_flit_i:0] rxdat_flit = '0;
 
   // outputs
   logic [31:0] prdata;
@@ -31,28 +32,28 @@ module rhn_gate_reset_tb;
   logic rxrsp_crd;
   logic rxdat_crd;
   logic txsnp_valid;
-  snp_flit_t txsnp_flit;
+  logic [`W_txsnp_flit_o:0] txsnp_flit;
   logic [1:0] txrsp_valid;
-  rsp_flit_t [1:0] txrsp_flit;
+  logic [`W_txrsp_flit_o:0] txrsp_flit;
   logic txdat_valid;
-  dat_flit_t txdat_flit;
+  logic [`W_txdat_flit_o:0] txdat_flit;
 
   always #1.389 clk = ~clk;
 
 `ifdef RHN_AXI
-  logic [AxiIdWidth-1:0] awid;
-  logic [PaWidth-1:0] awaddr;
+  logic [`W_m_axi_awid_o:0] awid;
+  logic [`W_m_axi_awaddr_o:0] awaddr;
   logic [7:0] awlen;
   logic [2:0] awsize;
   logic [1:0] awburst;
   logic awvalid;
-  data_t wdata;
-  be_t wstrb;
+  logic [`W_m_axi_wdata_o:0] wdata;
+  logic [`W_m_axi_wstrb_o:0] wstrb;
   logic wlast;
   logic wvalid;
   logic bready;
-  logic [AxiIdWidth-1:0] arid;
-  logic [PaWidth-1:0] araddr;
+  logic [`W_m_axi_arid_o:0] arid;
+  logic [`W_m_axi_araddr_o:0] araddr;
   logic [7:0] arlen;
   logic [2:0] arsize;
   logic [1:0] arburst;
@@ -127,9 +128,9 @@ module rhn_gate_reset_tb;
 `else
   logic sn_link_up_out;
   logic sn_txreq_valid;
-  sn_req_flit_t sn_txreq_flit;
+  logic [`W_sn_txreq_flit_o:0] sn_txreq_flit;
   logic sn_txdat_valid;
-  sn_dat_flit_t sn_txdat_flit;
+  logic [`W_sn_txdat_flit_o:0] sn_txdat_flit;
   logic sn_rxrsp_crd;
   logic sn_rxdat_crd;
 
