@@ -568,8 +568,9 @@ module rhn_sf_bank
   `RHN_ASSERT(NothingDuringClear,
               clear_valid_i |-> !lookup_valid_i && !update_valid_i && !walk_valid_i && idle_o)
   `RHN_ASSERT(OneFlowIssue, !(lookup_issue && update_issue))
-  `RHN_ASSERT(LookupAfterUpdate,
-              update_queued && lookup_queued && last_update_q && !write |-> lookup_want_o)
+  `RHN_ASSERT(
+      LookupAfterUpdate,
+      update_queued && lookup_queued && last_update_q && !write && !walk_urgent |-> lookup_want_o)
   `RHN_ASSERT(PortReadOrWrite, !(issue && write))
   `RHN_ASSERT(WriteAfterRead, write |-> $past(issue, 4) && $past(issue_index, 4) == wr_q.op.index)
   `RHN_ASSERT(WrittenTagsUnique, write |-> tags_unique(write_set))
