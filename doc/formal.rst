@@ -144,16 +144,17 @@ assertion error.
 Each proof was also run against a copy of the RTL with one injected fault, and
 each failed with a counterexample: a matched tail that retires as head no
 longer making the new entry head (``hazard``, step 3), the probe ignoring the
-insertion of its own cycle (``hazard``, step 2), a successor left waiting
-when its head retires in a cycle with an insertion (``hazard``,
-``head_within_bound``, step 4), the receiver giving credits
-while disabled (``credit``, step 2), the sender counter rising when a credit
-and a send meet (``credit``, step 5), the membership bit of I/O requesters
-taken from the cluster mask (``snapshot``, step 3), a refill counted in two
-pools (``pools``, step 4), a walker transfer margin of two entries in place of
-three (``entries``, ``reservations_backed``, step 5 of a bounded run), and a requester joining its queue on every
-retry or the class alternation reversed (``fairness``, step 3). The
-testbenches failed on the same faults. No proof found a fault in the RTL.
+insertion of its own cycle (``hazard``, step 2), a successor left waiting when
+its head retires in a cycle with an insertion (``hazard``,
+``head_within_bound``, step 4), the receiver giving credits while disabled
+(``credit``, step 2), the sender counter rising when a credit and a send meet
+(``credit``, step 5), the membership bit of I/O requesters taken from the
+cluster mask (``snapshot``, step 3), a refill counted in two pools (``pools``,
+step 4), a walker transfer margin of two entries in place of three
+(``entries``, ``reservations_backed``, step 5 of a bounded run), and a
+requester joining its queue on every retry or the class alternation reversed
+(``fairness``, step 3). The testbenches failed on the same faults. No proof
+found a fault in the RTL.
 
 Hazard exclusivity, order and progress
 --------------------------------------
