@@ -23,9 +23,13 @@ Missed targets
    * - Throughput of the other requesters during a domain exit
      - ``make test VARIANT=dmt TEST=domain_exit_under_load`` on seeds 1 to 5 keeps 62 to 63% of the
        sustained figure against 70%, while the exit of a cluster holding 4,000 lines, 30% of them dirty,
-       takes 14,730 to 15,537 cycles against 20,000. During the exit the mean life of a writeback entry
-       rises from about 30 to about 175 cycles, and that accounts for most of the loss. The cause has not
-       been found. The filter ports are not it, since their mean waits stay at 2 to 4 cycles.
+       takes 14,730 to 15,537 cycles against 20,000. Before the filter had two request ports the same test
+       gave 70 to 71% and 19,338 to 19,707 cycles. During the exit the mean life of a writeback entry rises
+       from about 30 to about 175 cycles, because the dirty BIs and the writebacks together need more than
+       the 16 write slots of ``rhn_mem_dmt``. With 32 write slots (run on a copy, not in the design) the
+       writebacks stay at 22 cycles and the exit takes about 7,400 cycles, but the others still keep 62%.
+       The share of the others falls as the walker BIs get faster, and no pacing of walker BIs exists.
+       The filter ports are not the limit, since their mean waits stay at 2 to 4 cycles.
 
 Failing tests
 -------------
