@@ -80,8 +80,9 @@ Each test or run is followed by its status.
        the slice.
      - ``rhn_sf`` unit test of the clear (passes), ``reset`` with an APB
        read and an RXREQ flit in the first cycle after reset (passes),
-       ``reset_mid_traffic`` (passes). The gate-level reset
-       check from X is not built yet (see Known issues).
+       ``reset_mid_traffic`` (passes), gate-level reset check from X in
+       Icarus, ``make gate VARIANT=dmt`` at 32 entries and 256 sets
+       (passes)
    * - R6
      - With a retry FIFO of requests, a requester with two retried requests
        gets its second grant before another retried requester gets its
@@ -129,8 +130,9 @@ Each test or run is followed by its status.
      - The memory port holds every access to a line that has an uncompleted
        write or, on dmt, a DMT read without ReadReceipt.
      - ``mem_order_waiters`` on dmt, with a WriteBack held at the
-       subordinate and a WriteNoSnp behind it (passes). The axi
-       variant has no top-level testbench yet (see Known issues).
+       subordinate and a WriteNoSnp behind it (passes), ``axi_write_order``
+       on both variants with an AXI memory model that reorders write IDs
+       (passes)
    * - R11
      - Under saturation every request is retried, and RetryAck and PCrdGrant
        sharing TXRSP with completions cap throughput at 0.40 to 0.44.
@@ -147,7 +149,10 @@ Each test or run is followed by its status.
      - The candidate way is picked in the compare stage, the one-line check
        runs in the next stage and the set is written in the stage after.
      - ``make synth VARIANT=dmt`` timing before placement at 360 MHz, no
-       negative slack (passes, figure in the README)
+       negative slack on an earlier revision of the RTL (passed); not yet
+       re-run on the current RTL (see Known issues). The layout of
+       ``rhn_hazard`` alone at 32 entries meets setup and hold after routing
+       (passes)
    * - R13
      - The throughput budget used 64 entries instead of the 60 usable, and
        the exit budget 40 entries where 36 were left.
@@ -217,7 +222,7 @@ Each test or run is followed by its status.
      - Each port has a link-up handshake. While a link is down no flit is
        sent and both sides discard their credits. Credits are given afresh
        after the link comes up.
-     - ``reset_link_credits`` (fails, see Known issues), ``reset_mid_traffic``
+     - ``reset_link_credits`` (passes), ``reset_mid_traffic``
        (passes)
    * - P1
      - Two allocating misses to one set in consecutive cycles pick the same

@@ -391,7 +391,7 @@ tests of the top-level testbench, and the pipeline cases are tests of the
        is delayed, so r's CompAck reaches the home first.
      - CompAck is accepted at any time after the entry is allocated.
      - protocol model
-     - passes once, listed as known failing
+     - passes on seeds 1 to 20
    * - ``read_once_holder_writes_after_snoop``
      - A ReadOnce with DCT off to a line that P holds UC. P answers SnpOnce
        with SnpResp_UC, turns UD and writes before the home's memory read
@@ -449,7 +449,7 @@ tests of the top-level testbench, and the pipeline cases are tests of the
      - CHK takes the candidate from its own bypassed copy of the set, and it
        replays when WR writes the candidate way in the same cycle.
      - ``RECHECK_CANDIDATE`` = false
-     - planned
+     - passes
    * - ``victim_insert_same_cycle``
      - The set holds A, not live, with a cached copy, and B, live. A read to
        C replays on B and takes A as candidate. A read to A is accepted in
@@ -459,14 +459,15 @@ tests of the top-level testbench, and the pipeline cases are tests of the
        be granted a unique copy.
      - The victim check covers the insertion of its own cycle.
      - ``CHECK_CURRENT_INSERTION`` = false
-     - planned
+     - passes
    * - ``retired_index_reuse``
      - An insertion matches a tail that retires in the same cycle. Without
        the delay the retired index is allocated again in the next cycle, and
        the insertion links behind the new entry of that index.
      - A retired index stays off the free list for one cycle.
      - free-list delay removed in the pipeline model
-     - planned
+     - not written as a top-level test; the ``rhn_hazard`` unit test retires
+       a matched tail in the compare cycle (passes)
 
 The last row was found by an earlier version of the model, whose hazard made
 the link from a compare registered one cycle earlier. The present model links

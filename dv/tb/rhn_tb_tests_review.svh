@@ -432,7 +432,8 @@ task automatic test_reset_mid_traffic();
   apb_read(RegDomainMember, value);
   if (value[15:0] != 16'hffff) fail($sformatf("RHN_DOMAIN_MEMBER reads 0x%08h after reset", value));
   apb_read(RegDmtEn, value);
-  if (value != ResetTransferEnable) fail($sformatf("RHN_DMT_EN reads 0x%08h after reset", value));
+  if (value != (AxiVariant ? 0 : ResetTransferEnable))
+    fail($sformatf("RHN_DMT_EN reads 0x%08h after reset", value));
   begin
     longint start = cycle;
     while (rx_credits[ChReq] == 0 && cycle - start < 2000) @(posedge clk);
