@@ -13,7 +13,7 @@ Intake
 
 One job is taken a cycle. When a read and a write are offered together, the
 two take turns. A write also needs a free write slot (the lowest one is
-taken), so ``write_ready_o`` is low while all ``WriteSlots`` (16) slots are
+taken), so ``write_ready_o`` is low while all ``WriteSlots`` (32) slots are
 in use. ``read_ready_o`` is low only in a cycle in which a write can be taken
 and has the turn. A read job must name an entry that has no read outstanding
 in the memory port.

@@ -20,14 +20,20 @@ reconfiguration of snoop domains and filter ways. Two variants exist: `dmt` with
 
 ## Features
 
-- Link-layer credits on every channel, with a link-up handshake per port.
-- Tracker allocation with a victim reserve, a walker pool and a general pool; RetryAck and PCrdGrant on a
-  separate response lane, with requester queues per class.
+- Link-layer credits on every channel, with a link-up handshake per port and every control input registered
+  at the port.
+- Tracker allocation with a victim reserve (4 entries), a walker pool (10 entries while a walk runs) and a
+  general pool; RetryAck and PCrdGrant on their own response lane, with requester queues per class and a
+  stated RetryAck bound.
 - A per-line CAM that keeps one live transaction per line and queues later arrivals in order.
-- A four-bank snoop filter over one-port RAM macros, with victim choice, back-invalidation and a set walker.
+- A four-bank snoop filter over one-port RAM macros, with a lookup port and an update port from the flow
+  engines, victim choice, back-invalidation and a set walker.
 - The ten reads of the specification with combined and separate responses, direct memory transfer (dmt) and
   forwarding snoops with all four outcomes; writebacks, evictions, WriteUnique, WriteNoSnp and cache maintenance.
-- APB registers for DCT and DMT enables, domain exit, way disable, quiesce, status, error log and interrupt.
+- A memory port per variant with 32 write slots and a same-line ordering table: a CHI-style subordinate port
+  (dmt) or an AXI4 256-bit manager port (axi).
+- APB registers for DCT and DMT enables, domain exit, way disable, quiesce, status, error log and interrupt,
+  with a C register header in include/rhn_regs.h.
 
 ## Layout
 
@@ -44,55 +50,42 @@ reconfiguration of snoop domains and filter ways. Two variants exist: `dmt` with
 
 ## Use
 
-The test commands, also run by continuous integration (`.ci/run`):
+Continuous integration runs `.ci/run`, which calls the commands below. On one line, the commands run side by
+side, and `JOBS` is half the machine's cores (4 on the project machine).
 
 ```
-make lint test elab mutants VARIANT=dmt JOBS=$(nproc)
-make test VARIANT=axi JOBS=$(nproc)
+make lint elab
+make test VARIANT=dmt JOBS=4 BUILD=build/dmt &  make test VARIANT=axi JOBS=4 BUILD=build/axi &  wait
+make formal JOBS=2 BUILD=build/formal_ci &  make mutants JOBS=4 BUILD=build/mutants_ci &  make coverage JOBS=4 BUILD=build/coverage_ci &  wait
 ```
 
-`make lint` and `make elab` cover both tops in one run. `make test` builds the top-level testbench for the
-variant given and runs its tests `JOBS` at a time.
+Each testbench build ends in one long single-threaded C++ compile (about 20 minutes on the project machine), so
+independent targets run side by side with their own build folders.
 
 | command | does |
 |---|---|
-| make lint | Verilator -Wall and slang on each shipped build |
-| make test VARIANT=dmt SEED=7 | unit testbenches and every top-level test of the dmt variant |
-| make test VARIANT=axi TEST=name | one top-level test against `rhn_top_axi` and its AXI4 memory model |
+| make lint | Verilator -Wall and slang on both tops |
 | make elab | Yosys reads the whole design: no latch, loop, undriven or multiply driven net |
-| make mutants | planted faults of the drawn shares, each on a copy of the tree |
+| make test VARIANT=dmt SEED=7 | unit testbenches and every top-level test of the dmt variant, `JOBS` at a time |
+| make test VARIANT=axi TEST=name | one top-level test against `rhn_top_axi` and its AXI4 memory model |
 | make formal | SymbiYosys proofs at reduced sizes, then the same properties as SVA under Verilator |
-| make coverage | line, branch and cover-point coverage over the top-level tests |
-| make synth | full-size synthesis through the OpenROAD flow, timed before placement |
+| make mutants | the 30 planted faults on one schema copy of the RTL per testbench |
+| make coverage | line, branch and cover-point coverage over both variants' top-level tests |
 | make model | both rumur models (outside continuous integration) |
+| make synth VARIANT=dmt | full-size synthesis through the OpenROAD flow, timed before placement |
+| make synth-units VARIANT=dmt | the same with every unit kept, for the cell count per unit |
+| make pnr VARIANT=dmt [UNIT=name] | layout of each unit at reduced sizes, checked by syn/check_pnr.py |
+| make gate VARIANT=dmt | the synthesized netlist at the layout sizes: reset from X in Icarus and one test |
 
 ## Results
 
-| figure | target | measured | make target |
-|---|---|---|---|
-| request in to memory read or forwarding snoop out, unloaded | at most 8 cycles | 8 cycles | make test VARIANT=dmt TEST=latency |
-| sustained throughput, line transactions a cycle | at least 0.45 | 0.467 to 0.476 (seeds 1 to 5) | make test VARIANT=dmt TEST=throughput |
-| domain exit of a cluster holding 4,000 lines, 30% dirty | within 20,000 cycles | 14,730 to 15,537 cycles (seeds 1 to 5) | make test VARIANT=dmt TEST=domain_exit_under_load |
-| other requesters during the exit | at least 70% of the sustained figure | 62 to 63%, missed | make test VARIANT=dmt TEST=domain_exit_under_load |
-| line and branch coverage | 90% each | 97.0% lines, 96.7% branches (cfg branches 89.8%) | make formal | SymbiYosys proofs at reduced sizes, then the same properties as SVA under Verilator |
-| make coverage |
-| full-size synthesis, rhn_top_dmt, slow corner before placement | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | make synth VARIANT=dmt |
-| full-size synthesis, rhn_top_axi | no negative slack at 360 MHz | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=axi |
-| synthesis of rhn_hazard alone, 32 entries | near 40,000 cells for one layout run | 10,493 cells | make pnr VARIANT=dmt UNIT=hazard |
-| layout of rhn_hazard alone, 32 entries | every net routed, no router DRC violation | 10,696 cells, 1,629 um², 42% utilization, 0 unrouted nets, 0 DRC violations | make pnr VARIANT=dmt UNIT=hazard |
-| layout of rhn_hazard alone, worst slack after routing | no negative setup or hold slack at WC and BC | setup +992 ps (WC), +1,605 ps (BC); hold +42.7 ps (WC), +21.3 ps (BC) | make pnr VARIANT=dmt UNIT=hazard |
-| gate-level smoke test and reset from X, whole block at 32 entries and 256 sets | test passes, every control output known | not yet measured | make gate VARIANT=dmt |
-
-The throughput, exit and latency figures come from the dmt testbench. The synthesis figures were taken on the
-RTL before the last changes to rhn_flow, rhn_cfg and rhn_ingress and have no wire delay. The coverage figure is
-from one run before the RetryAck queue was added to rhn_ingress. The layout and
-gate-level runs are described below.
+RESULTS_TABLE
 
 ### Synthesis and layout
 
-``make synth`` maps the whole block at full size to ASAP7 cells and RAM macros and times it at the slow corner
+`make synth` maps the whole block at full size to ASAP7 cells and RAM macros and times it at the slow corner
 before placement. Only data pins are timed there, because the synchronized reset is one unbuffered net until
-placement. ``make synth-units`` synthesizes the same design with every unit kept as a module and gives the cell
+placement. `make synth-units` synthesizes the same design with every unit kept as a module and gives the cell
 count per unit, macros included. Its total (416,434) differs from the flat count because no logic is optimized
 across unit boundaries.
 
@@ -111,23 +104,23 @@ across unit boundaries.
 | total | | 416,434 |
 
 About 30,000 cells route in an hour, so a layout run is kept near 40,000 cells. No reduced size brings the whole
-block there. The tracker can shrink to 32 entries (the least that its pools allow), but ``rhn_flow`` keeps its
-per-entry tables at 64 entries whatever ``NumEntries`` is, and the filter sets sit in RAM macros, so 32 entries
+block there. The tracker can shrink to 32 entries (the least that its pools allow), but `rhn_flow` keeps its
+per-entry tables at 64 entries whatever `NumEntries` is, and the filter sets sit in RAM macros, so 32 entries
 remove only about a sixth of the logic (369,200 generic gates before cell mapping at full size, 308,124 at 32
-entries and 256 sets). ``make pnr`` therefore lays out each unit alone, at 32 entries and 256
-filter sets, from the same flow configuration and SDC as the whole block (``make pnr VARIANT=dmt UNIT=name`` runs
+entries and 256 sets). `make pnr` therefore lays out each unit alone, at 32 entries and 256
+filter sets, from the same flow configuration and SDC as the whole block (`make pnr VARIANT=dmt UNIT=name` runs
 one unit). Every port of a unit takes the block's input and output delays, and its reset input is timed like any
 other input. A run passes when every net is routed, the router reports no DRC violation, and no setup or hold
-slack is negative at the slow (WC) or fast (BC) corner. ``syn/check_pnr.py`` reads these figures from the flow's
+slack is negative at the slow (WC) or fast (BC) corner. `syn/check_pnr.py` reads these figures from the flow's
 reports and fails on any of them, or on a report it cannot read.
 
-``make gate VARIANT=dmt`` synthesizes the whole block at the same reduced sizes and checks the netlist twice. The
+`make gate VARIANT=dmt` synthesizes the whole block at the same reduced sizes and checks the netlist twice. The
 smoke test of the top-level testbench runs in Verilator on the netlist flattened from the cells' Liberty
 functions, and Icarus starts the netlist from X with the ASAP7 cell models and the behavioral RAM models, holds
 reset for eight cycles, raises both links and reads one register, and requires every valid, credit, link-up,
 ready and interrupt output to be known from the second cycle of reset on.
 
-The rumur models run by ``make model`` check 2,632,375 states (message protocol) and 215,019 states (filter
+The rumur models run by `make model` check 2,632,375 states (message protocol) and 215,019 states (filter
 pipeline) with no error.
 
 ## Known issues
