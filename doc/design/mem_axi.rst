@@ -166,7 +166,7 @@ The core-side ports are those of ``rhn_mem_dmt``. The AXI ports are those of
      - 64
      - Tracker entries, and read IDs in use.
    * - ``WriteSlots``
-     - 16
+     - 32
      - Write slots, and write IDs in use.
    * - ``SliceId``
      - 0
