@@ -72,10 +72,11 @@ Missing features and checks
 
    * - Item
      - Reason
-   * - Gate-level smoke test
-     - ``make gate VARIANT=dmt`` checks the synthesized netlist at 32 entries and 256 sets. Its reset check from
-       X in Icarus passes. The smoke test of the top-level testbench on the flattened netlist had not finished
-       building when these results were taken, and the axi netlist has not been checked.
+   * - Gate-level checks on the current RTL
+     - ``make gate VARIANT=dmt`` passed both checks (reset from X in Icarus, and the smoke test in Verilator on
+       the flattened netlist) at 32 entries and 256 sets, on a netlist synthesized from an earlier revision of
+       the RTL, before the port registers and the second filter request port. They have not been repeated on the
+       current RTL, and the axi netlist has not been checked.
    * - Mutants on the axi variant
      - No row of the 30 fell on ``rhn_mem_axi``, so ``make mutants`` builds no axi testbench.
    * - Rumur message model scope

@@ -79,7 +79,27 @@ independent targets run side by side with their own build folders.
 
 ## Results
 
-RESULTS_TABLE
+The block is not yet at release 1.0: the axi variant misses the throughput target, and only one unit has been
+laid out (see doc/known_issues.rst). Figures from the top-level testbench are for seeds 1 to 5 of the tests
+named; every other test of `make test` runs on seed 1 and the random tests on seeds 1 to 3.
+
+| figure | target | dmt | axi | make target |
+|---|---|---|---|---|
+| request in to memory read or forwarding snoop out, unloaded | at most 8 cycles | 8 cycles | 8 cycles | make test VARIANT=... TEST=latency |
+| sustained throughput, line transactions a cycle | at least 0.45 | 0.470 to 0.487 | 0.439 to 0.446, missed | make test VARIANT=... TEST=throughput |
+| mean wait for the filter lookup port and update port in that test | none | 3.0 to 6.4 and 1.1 cycles | | make test VARIANT=dmt TEST=throughput |
+| exit of a cluster holding 4,000 lines, 30% of them dirty | within 20,000 cycles | 12,632 to 12,844 cycles | 12,072 to 12,308 cycles | make test VARIANT=... TEST=domain_exit_under_load |
+| other requesters during the exit | at least 70% of their sustained figure | 80 to 81% | 79 to 82% | make test VARIANT=... TEST=domain_exit_under_load |
+| fairness: a retried requester is granted before a second grant to its class | holds | holds in retry_fairness | holds in retry_fairness | make test VARIANT=... TEST=retry_fairness |
+| fairness, proved | holds | proved at 4+2 and 8+4 requesters | | make formal |
+| formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass, 264 s with JOBS=2 | | make formal |
+| planted faults | 30 rows, each killed or proved equivalent, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | | make mutants |
+| line and branch coverage over both variants | 90% each | COVERAGE_FIGURE | | make coverage |
+| full-size synthesis, slow corner before placement, on an earlier RTL revision | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=... |
+| layout of rhn_hazard alone, 32 entries | every net routed, no DRC violation, no negative slack at WC and BC | 10,696 cells, 0 unrouted nets, 0 DRC violations, setup +992 ps (WC), hold +21.3 ps (BC) | | make pnr VARIANT=dmt UNIT=hazard |
+| gate level at 32 entries and 256 sets, on an earlier RTL revision | smoke test passes, control outputs known after reset from X | both pass | not run | make gate VARIANT=dmt |
+| rumur message protocol model | no error | 2,632,375 states | | make model |
+| rumur filter pipeline model, one and two request ports | no error | 394,608 and 462,151 states | | make model |
 
 ### Synthesis and layout
 
@@ -87,7 +107,8 @@ RESULTS_TABLE
 before placement. Only data pins are timed there, because the synchronized reset is one unbuffered net until
 placement. `make synth-units` synthesizes the same design with every unit kept as a module and gives the cell
 count per unit, macros included. Its total (416,434) differs from the flat count because no logic is optimized
-across unit boundaries.
+across unit boundaries. The table was taken on an earlier revision of the RTL, with one filter request port and
+16 memory write slots.
 
 | instance | unit | cells, 64 entries and 1,024 sets |
 |---|---|---|
@@ -119,9 +140,6 @@ smoke test of the top-level testbench runs in Verilator on the netlist flattened
 functions, and Icarus starts the netlist from X with the ASAP7 cell models and the behavioral RAM models, holds
 reset for eight cycles, raises both links and reads one register, and requires every valid, credit, link-up,
 ready and interrupt output to be known from the second cycle of reset on.
-
-The rumur models run by `make model` check 2,632,375 states (message protocol) and 215,019 states (filter
-pipeline) with no error.
 
 ## Known issues
 
