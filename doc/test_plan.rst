@@ -520,13 +520,9 @@ assertion fires.
 Results
 ~~~~~~~
 
-``make coverage JOBS=8`` on seed 1, with the random tests on seeds 1 to 3,
-ran 124 runs and gave the figures below. The run as a whole failed, because
-15 runs failed that are not listed as known failures and 7 cover points were
-not hit. The failing runs, which were not merged, are throughput,
-throughput_saturation, domain_exit_under_load, reset_mid_traffic and
-config_toggle_under_traffic on both variants, and errors, reset,
-reset_link_credits, register_reset_values and axi_mem_errors on axi.
+``make coverage JOBS=4``, run by continuous integration on seed 1 with the
+random tests on seeds 1 to 3, ran 124 runs of both variants, all of them
+passing or listed as known failures, and met the target.
 
 .. list-table::
    :header-rows: 1
@@ -542,11 +538,11 @@ reset_link_credits, register_reset_values and axi_mem_errors on axi.
      - 38/38 (100.0%)
      - 18/20 (90.0%)
    * - sf
-     - 131/131 (100.0%)
-     - 66/66 (100.0%)
+     - 136/136 (100.0%)
+     - 68/68 (100.0%)
    * - flow
-     - 332/345 (96.2%)
-     - 156/158 (98.7%)
+     - 335/348 (96.3%)
+     - 160/162 (98.8%)
    * - snoop
      - 51/56 (91.1%)
      - 46/50 (92.0%)
@@ -554,8 +550,8 @@ reset_link_credits, register_reset_values and axi_mem_errors on axi.
      - 22/22 (100.0%)
      - 32/32 (100.0%)
    * - mem
-     - 134/149 (89.9%)
-     - 192/200 (96.0%)
+     - 141/149 (94.6%)
+     - 199/200 (99.5%)
    * - cfg
      - 107/113 (94.7%)
      - 94/100 (94.0%)
@@ -566,37 +562,22 @@ reset_link_credits, register_reset_values and axi_mem_errors on axi.
      - 47/47 (100.0%)
      - 42/42 (100.0%)
    * - overall
-     - 971/1010 (96.1%)
-     - 719/742 (96.9%)
+     - 986/1018 (96.9%)
+     - 732/748 (97.9%)
 
-Of the 76 cover points, 69 were hit. These were not: ``ReadsThrottled`` and
-``ResultBackpressure`` (rhn_cfg_walker), ``TwoErrors`` (rhn_flow_events),
+Of the 77 cover points, 72 were hit. These were not, and each is listed with
+its reason in ``dv/cov/known_miss.txt``: ``TwoErrors`` (rhn_flow_events),
 ``DirtyDataDiscarded`` (rhn_flow_outcome), ``TailRetiresInChain``
 (rhn_hazard), ``ChainOfTwoWaiters`` (rhn_mem_order) and ``ErrorDropped``
-(rhn_snoop). The first two are reached only by tests that failed in this
-run. The lines of rhn_mem_axi not reached (69.4%) are its error responses,
-which only the failing axi_mem_errors and errors tests drive.
+(rhn_snoop).
 
 Run time
 ~~~~~~~~
 
-On eight shared cores under a load of about 15 to 22, the two instrumented
-builds took 25 and 28 minutes side by side with two jobs each. Nearly all of
-that is the C++ compile of the testbench module. The 124 runs then took
-between 166 and 335 seconds with JOBS=8 and about 270 seconds of CPU time,
-and the merge and summary took a few seconds. The longest runs are the two
-config_toggle_under_traffic runs (86 to 314 seconds each while they fail),
-so they start first and set the wall time of the runs.
-
-A second run from clean, ``make coverage JOBS=4``, took 34 minutes of wall
-time and 57 minutes of CPU time. The builds took 30 and 32 minutes and the
-124 runs 100 seconds, and the compile of the testbench module alone took
-about 19 minutes of CPU time per variant. On two free cores the two builds
-run side by side, one core each, so ``make coverage`` is estimated at
-about 30 minutes. That is too slow to run beside ``make test`` within the
-half hour of that CI stage.
-
-The top-level part of ``make test`` builds the same testbench without
-coverage and runs the same tests of one variant. Where both targets run in
-one CI stage, the coverage binaries can serve as the top-level test of both
-variants, which saves one testbench build and runs the random seeds once.
+Nearly all of the time of ``make coverage`` goes to the two instrumented
+builds, which run side by side and each end in one single-threaded C++
+compile of the testbench module of about 20 minutes. The 124 runs took 32
+seconds with JOBS=4. In continuous integration the target runs beside
+``make mutants`` and ``make formal``, after ``make test`` of both variants,
+and the whole of ``.ci/run`` took 45 minutes on the eight-core project
+machine.

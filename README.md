@@ -94,7 +94,7 @@ named; every other test of `make test` runs on seed 1 and the random tests on se
 | fairness, proved | holds | proved at 4+2 and 8+4 requesters | | make formal |
 | formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass, 264 s with JOBS=2 | | make formal |
 | planted faults | 30 rows, each killed or proved equivalent, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | | make mutants |
-| line and branch coverage over both variants | 90% each | COVERAGE_FIGURE | | make coverage |
+| line and branch coverage over both variants | 90% each | 96.9% lines, 97.9% branches, 72 of 77 cover points (5 listed with reasons) | | make coverage |
 | full-size synthesis, slow corner before placement, on an earlier RTL revision | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=... |
 | layout of rhn_hazard alone, 32 entries | every net routed, no DRC violation, no negative slack at WC and BC | 10,696 cells, 0 unrouted nets, 0 DRC violations, setup +992 ps (WC), hold +21.3 ps (BC) | | make pnr VARIANT=dmt UNIT=hazard |
 | gate level at 32 entries and 256 sets, on an earlier RTL revision | smoke test passes, control outputs known after reset from X | both pass | not run | make gate VARIANT=dmt |
