@@ -102,8 +102,8 @@ Weaknesses
    * - Walker pool size
      - The walker pool holds 10 entries. With 20, as first planned, the exit of a cluster holding 4,000 lines
        (30% dirty) took 7,400 cycles but left the other requesters 62 to 63% of their sustained figure. With
-       10 the exit takes about 12,700 cycles and the others keep about 80% (``make test VARIANT=dmt
-       TEST=domain_exit_under_load``, seeds 1 and 2 before the final build). A cluster with far more dirty
+       10 the exit takes 12,632 to 12,844 cycles and the others keep 80 to 81% (``make test VARIANT=dmt
+       TEST=domain_exit_under_load``, seeds 1 to 5). A cluster with far more dirty
        lines, or a slower memory, would take the exit closer to its 20,000-cycle target.
    * - Exact victim prediction
      - The reference model predicts the victim way exactly only in serialized directed tests. Replays caused by
