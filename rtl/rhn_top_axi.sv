@@ -253,23 +253,7 @@ module rhn_top_axi
 
   // checks
 `ifdef RHN_ASSERTIONS_ON
-  // Outputs are checked against the synchronized reset, which every output flop uses. The
-  // link-up inputs are registered, so a credit or flit can still leave in the cycle a link-up
-  // input falls and in the next.
-  logic rn_outputs;
-  logic apb_outputs;
-
-  assign rn_outputs  = rxreq_crd_o || rxrsp_crd_o || rxdat_crd_o || txsnp_valid_o ||
-                       txrsp_valid_o != '0 || txdat_valid_o;
-  assign apb_outputs = pready_o || pslverr_o || irq_o;
-
-  `RHN_ASSERT(rn_quiet_in_reset, !rst_n |-> !rn_outputs && !rn_link_up_o, clk_i, 1'b1)
-  `RHN_ASSERT(apb_quiet_in_reset, !rst_n |-> !apb_outputs, clk_i, 1'b1)
-  `RHN_ASSERT(rn_quiet_link_down, !$past(rn_link_up_i, 2) || !$past(rn_link_up_o) |-> !rn_outputs,
-              clk_i, rst_n)
-  `RHN_ASSERT_KNOWN(rn_outputs_known, {rn_outputs, rn_link_up_o}, clk_i, rst_n)
-  `RHN_ASSERT_KNOWN(apb_outputs_known, apb_outputs, clk_i, rst_n)
-
+  // The requester-side and APB outputs are checked in rhn_core.
   logic axi_outputs;
 
   assign axi_outputs = m_axi_arvalid_o || m_axi_awvalid_o || m_axi_wvalid_o || m_axi_bready_o ||
