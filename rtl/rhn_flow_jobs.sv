@@ -109,6 +109,10 @@ module rhn_flow_jobs
     mem_read_job_t mrd;
   } issue_t;
 
+  function automatic entry_mask_t others_first(entry_mask_t want, entry_mask_t last);
+    return (want & ~last) != '0 ? want & ~last : want;
+  endfunction
+
   function automatic entry_mask_t hot(logic valid, entry_id_t entry);
     entry_mask_t mask = '0;
     mask[entry] = valid;
@@ -167,10 +171,6 @@ module rhn_flow_jobs
   entry_id_t      lookup_pick_entry;
   sf_req_t        lookup_pick_req;
   logic           lookup_pick_allocate;
-  // only the kind and opcode decide an allocating lookup
-  // verilator lint_off UNUSEDSIGNAL
-  alloc_t         lookup_pick;
-  // verilator lint_on UNUSEDSIGNAL
   logic           lookup_pick_sent;
   entry_mask_t    lookup_busy;
   entry_id_t      update_pick_entry;
@@ -275,14 +275,13 @@ module rhn_flow_jobs
 
   assign lookup_want = sf_pend_i & lookup_pend_i & head_i & live_i;
   assign update_want = sf_pend_i & ~lookup_pend_i & head_i & live_i;
-  assign lookup_req  = (lookup_want & ~walk_bi) != '0 ? lookup_want & ~walk_bi : lookup_want;
-  assign update_req  = (update_want & ~walk_bi) != '0 ? update_want & ~walk_bi : update_want;
+  assign lookup_req = others_first(lookup_want, walk_bi);
+  assign update_req = others_first(update_want, walk_bi);
 
-  always_comb begin
-    lookup_pick = table_i[lookup_pick_entry];
-    lookup_pick_allocate = lookup_pick.kind == AllocRequest &&
-        is_allocating_read(lookup_pick.opcode);
-  end
+  assign lookup_pick_allocate = table_i[lookup_pick_entry].kind == AllocRequest &&
+      is_allocating_read(
+      table_i[lookup_pick_entry].opcode
+  );
 
   assign lookup_pick_req = '{
           op: SfLookup,
