@@ -15,26 +15,30 @@ module rhn_ram_1p #(
   localparam int unsigned MacroWidth = 256;
   localparam int unsigned FlopLimit = 4096;
   localparam int unsigned NumColumns = (Width + MacroWidth - 1) / MacroWidth;
-  localparam bit UseMacro = (Depth == 256 || Depth == 64) && (Depth * Width > FlopLimit);
+  // a RAM of up to 256 rows takes the smallest macro that holds it; the rows above Depth stay unused
+  localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : 256;
+  localparam bit UseMacro = (Depth <= 256) && (Depth * Width > FlopLimit);
 
   if (UseMacro) begin : gen_macro
     for (genvar column = 0; column < NumColumns; column++) begin : gen_column
       localparam int unsigned Lsb = column * MacroWidth;
       localparam int unsigned ColumnWidth = (Width - Lsb > MacroWidth) ? MacroWidth : Width - Lsb;
 
+      logic [$clog2(MacroDepth)-1:0] addr;
       logic [MacroWidth-1:0] wdata;
       // the last column may be wider than the data it holds
       // verilator lint_off UNUSEDSIGNAL
       logic [MacroWidth-1:0] rdata;
       // verilator lint_on UNUSEDSIGNAL
 
+      assign addr = $clog2(MacroDepth)'(addr_i);
       assign wdata = MacroWidth'(wdata_i[Lsb+:ColumnWidth]);
       assign rdata_o[Lsb+:ColumnWidth] = rdata[ColumnWidth-1:0];
 
-      if (Depth == 256) begin : gen_deep
+      if (MacroDepth == 256) begin : gen_deep
         fakeram7_256x256 u_macro (
             .rd_out(rdata),
-            .addr_in(addr_i),
+            .addr_in(addr),
             .we_in(we_i),
             .wd_in(wdata),
             .clk(clk_i),
@@ -43,7 +47,7 @@ module rhn_ram_1p #(
       end else begin : gen_shallow
         fakeram7_64x256 u_macro (
             .rd_out(rdata),
-            .addr_in(addr_i),
+            .addr_in(addr),
             .we_in(we_i),
             .wd_in(wdata),
             .clk(clk_i),

@@ -17,13 +17,17 @@ module rhn_ram_1r1w #(
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned NumColumns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned FlopLimit = 4096;
-  localparam bit UseMacro = (Depth == 64) && (Depth * Width > FlopLimit);
+  // a RAM of up to 64 rows takes the macro; the rows above Depth stay unused
+  localparam int unsigned MacroDepth = 64;
+  localparam bit UseMacro = (Depth <= MacroDepth) && (Depth * Width > FlopLimit);
 
   if (UseMacro) begin : gen_macro
     for (genvar column = 0; column < NumColumns; column++) begin : gen_column
       localparam int unsigned Lsb = column * MacroWidth;
       localparam int unsigned ColumnWidth = (Width - Lsb > MacroWidth) ? MacroWidth : Width - Lsb;
 
+      logic [$clog2(MacroDepth)-1:0] waddr;
+      logic [$clog2(MacroDepth)-1:0] raddr;
       logic [MacroWidth-1:0] wdata;
       logic [MacroWidth-1:0] wmask;
       // the last column may be wider than the data it holds
@@ -32,17 +36,19 @@ module rhn_ram_1r1w #(
       // verilator lint_on UNUSEDSIGNAL
 
       // padding bits are never written, so they need no mask
+      assign waddr = $clog2(MacroDepth)'(wr_addr_i);
+      assign raddr = $clog2(MacroDepth)'(rd_addr_i);
       assign wdata = MacroWidth'(wr_data_i[Lsb+:ColumnWidth]);
       assign wmask = MacroWidth'(wr_mask_i[Lsb+:ColumnWidth]);
       assign rd_data_o[Lsb+:ColumnWidth] = rdata[ColumnWidth-1:0];
 
       fakeregfile_64x64 u_macro (
           .rdata_out(rdata),
-          .raddr_in(rd_addr_i),
+          .raddr_in(raddr),
           .ren_in(rd_en_i),
           .rclk(clk_i),
           .wdata_in(wdata),
-          .waddr_in(wr_addr_i),
+          .waddr_in(waddr),
           .wen_in(wr_en_i),
           .wmask_in(wmask),
           .wclk(clk_i)
