@@ -28,8 +28,10 @@ export SYNTH_ARGS = -noabc
 # full size unless the caller reduces it (make pnr)
 RHN_NUM_ENTRIES ?= 64
 RHN_NUM_SETS ?= 1024
-RHN_SET_UNITS = sf cfg
-RHN_ENTRY_UNITS = $(RHN_SET_UNITS) ingress hazard flow snoop dbuf mem_dmt mem_axi
+# units that take the sizes as parameters; a filter bank (sf_bank) and the memory ordering table
+# (mem_order) can be laid out alone as well
+RHN_SET_UNITS = sf cfg sf_bank
+RHN_ENTRY_UNITS = sf cfg ingress hazard flow snoop dbuf mem_dmt mem_axi mem_order
 export VERILOG_TOP_PARAMS = $(if $(filter-out $(RHN_ENTRY_UNITS),$(RHN_UNIT)),,NumEntries $(RHN_NUM_ENTRIES)) \
   $(if $(filter-out $(RHN_SET_UNITS),$(RHN_UNIT)),,NumSets $(RHN_NUM_SETS))
 
