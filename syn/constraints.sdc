@@ -12,6 +12,18 @@ set same_cycle_max [expr {0.25 * $clk_period}]
 set in_min 20
 set out_min -20
 
+# A unit laid out alone meets other units, not the fabric, at most of its ports, and some of its
+# ports are joined by logic inside it (a ready that depends on a valid, for example). Each such
+# port gets 30% of the period outside the unit, which leaves 40% for a path from an input to an
+# output and 70% for a path between a port and a flop.
+set unit_max [expr {0.3 * $clk_period}]
+set whole_block [string match rhn_top_* [current_design]]
+if {$whole_block} {
+  set port_max $registered_max
+} else {
+  set port_max $unit_max
+}
+
 # ports of one top only; the other top has none of them
 proc rhn_ports {patterns} {
   set ports {}
@@ -27,7 +39,7 @@ proc rhn_ports {patterns} {
 # Link-up, credit returns and APB are registered at the port. Flits and their valids are
 # written straight into the receive buffers, and AXI R and B go into their own registers.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
-set_input_delay -max $registered_max -clock core_clock $data_inputs
+set_input_delay -max $port_max -clock core_clock $data_inputs
 set_input_delay -min $in_min -clock core_clock $data_inputs
 
 # AXI ready is used in the cycle it is seen, as the handshake requires. It reaches only the
@@ -41,7 +53,7 @@ if {[llength $axi_ready] > 0} {
 # outputs
 # Every output leaves a flop, except the AXI request channels, which leave their queue head
 # through one multiplexer and an empty compare, and keep a quarter period for it.
-set_output_delay -max $registered_max -clock core_clock [all_outputs]
+set_output_delay -max $port_max -clock core_clock [all_outputs]
 set_output_delay -min $out_min -clock core_clock [all_outputs]
 
 set axi_requests [rhn_ports {m_axi_aw*_o m_axi_w*_o m_axi_ar*_o m_axi_rready_o}]
@@ -55,8 +67,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # exceptions
 # rst_ni asserts asynchronously and its release is re-timed by the two-flop reset synchronizer,
-# so no path from the pin has a single-cycle requirement. A unit laid out alone takes its reset
-# from that synchronizer, so there the pin keeps its input delays and is timed.
-if {[string match rhn_top_* [current_design]]} {
+# so no path from the pin of a top has a single-cycle requirement. A unit laid out alone takes its
+# reset from that synchronizer, so there the pin is timed like any other input.
+if {$whole_block} {
   set_false_path -from [get_ports rst_ni]
 }
