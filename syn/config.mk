@@ -32,8 +32,11 @@ RHN_NUM_SETS ?= 1024
 # (mem_order) can be laid out alone as well
 RHN_SET_UNITS = sf cfg sf_bank
 RHN_ENTRY_UNITS = sf cfg ingress hazard flow snoop dbuf mem_dmt mem_axi mem_order
+# the axi top builds the flow engines and the registers without direct memory transfer
+RHN_VARIANT_UNITS = cfg flow
 export VERILOG_TOP_PARAMS = $(if $(filter-out $(RHN_ENTRY_UNITS),$(RHN_UNIT)),,NumEntries $(RHN_NUM_ENTRIES)) \
-  $(if $(filter-out $(RHN_SET_UNITS),$(RHN_UNIT)),,NumSets $(RHN_NUM_SETS))
+  $(if $(filter-out $(RHN_SET_UNITS),$(RHN_UNIT)),,NumSets $(RHN_NUM_SETS)) \
+  $(if $(filter $(RHN_VARIANT_UNITS),$(RHN_UNIT)),DmtSupported $(if $(filter axi,$(VARIANT)),0,1))
 
 # The memory ordering table keeps its line addresses in flops (128 rows of 39 bits once indexed),
 # which is over the flow's default limit for inferred arrays.

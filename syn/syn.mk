@@ -6,7 +6,12 @@ JOBS ?= 2
 # reduced sizes for layout, stated in the README
 PNR_NUM_ENTRIES ?= 32
 PNR_NUM_SETS ?= 256
-PNR_UNITS ?= hazard
+# Units that are the same modules with the same parameters in both tops are laid out under
+# VARIANT=dmt only. A filter bank stands for the four banks of rhn_sf.
+PNR_SHARED_UNITS := hazard ingress snoop dbuf sf_bank
+PNR_UNITS_dmt := $(PNR_SHARED_UNITS) cfg flow mem_dmt
+PNR_UNITS_axi := cfg flow mem_axi
+PNR_UNITS ?= $(PNR_UNITS_$(VARIANT))
 
 SYN_DIR := $(abspath syn)
 SYN_WORK := $(abspath $(BUILD))/synth_$(VARIANT)
@@ -38,12 +43,14 @@ synth-units: flow-check
 UNIT ?= $(PNR_UNITS)
 
 pnr: flow-check
-	@set -e; for unit in $(UNIT); do \
+	@failed=""; for unit in $(UNIT); do \
 	  echo "pnr $$unit"; \
 	  $(ORFS) WORK_HOME=$(PNR_WORK)_$$unit RHN_UNIT=$$unit RHN_NUM_ENTRIES=$(PNR_NUM_ENTRIES) \
-	    RHN_NUM_SETS=$(PNR_NUM_SETS) finish; \
-	  python3 $(SYN_DIR)/check_pnr.py --work $(PNR_WORK)_$$unit --design rhn_$(VARIANT)_$$unit; \
-	done
+	    RHN_NUM_SETS=$(PNR_NUM_SETS) finish && \
+	  python3 $(SYN_DIR)/check_pnr.py --work $(PNR_WORK)_$$unit --design rhn_$(VARIANT)_$$unit || \
+	    failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
 # whole block at the reduced sizes, synthesized, then checked at gate level
 gate: flow-check
