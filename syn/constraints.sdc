@@ -16,12 +16,17 @@ set out_min -20
 # ports are joined by logic inside it (a ready that depends on a valid, for example). Each such
 # port gets 30% of the period outside the unit, which leaves 40% for a path from an input to an
 # output and 70% for a path between a port and a flop.
+# Its peers sit on the same clock tree, so its port delays are taken from the clock's arrival at
+# one of its own flops. A unit's receive buffers and other input flops then need no hold buffers
+# against a peer that launches at the clock's ideal edge.
 set unit_max [expr {0.3 * $clk_period}]
 set whole_block [string match rhn_top_* [current_design]]
 if {$whole_block} {
   set port_max $registered_max
+  set port_clock {}
 } else {
   set port_max $unit_max
+  set port_clock [list -reference_pin [lindex [all_registers -clock_pins] 0]]
 }
 
 # ports of one top only; the other top has none of them
@@ -39,27 +44,27 @@ proc rhn_ports {patterns} {
 # Link-up, credit returns and APB are registered at the port. Flits and their valids are
 # written straight into the receive buffers, and AXI R and B go into their own registers.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
-set_input_delay -max $port_max -clock core_clock $data_inputs
-set_input_delay -min $in_min -clock core_clock $data_inputs
+set_input_delay -max $port_max -clock core_clock {*}$port_clock $data_inputs
+set_input_delay -min $in_min -clock core_clock {*}$port_clock $data_inputs
 
 # AXI ready is used in the cycle it is seen, as the handshake requires. It reaches only the
 # pointers of the two-entry request queues and the sent flags, so it keeps a quarter period.
 set axi_ready [rhn_ports {m_axi_awready_i m_axi_wready_i m_axi_arready_i}]
 if {[llength $axi_ready] > 0} {
-  set_input_delay -max $same_cycle_max -clock core_clock $axi_ready
-  set_input_delay -min $in_min -clock core_clock $axi_ready
+  set_input_delay -max $same_cycle_max -clock core_clock {*}$port_clock $axi_ready
+  set_input_delay -min $in_min -clock core_clock {*}$port_clock $axi_ready
 }
 
 # outputs
 # Every output leaves a flop, except the AXI request channels, which leave their queue head
 # through one multiplexer and an empty compare, and keep a quarter period for it.
-set_output_delay -max $port_max -clock core_clock [all_outputs]
-set_output_delay -min $out_min -clock core_clock [all_outputs]
+set_output_delay -max $port_max -clock core_clock {*}$port_clock [all_outputs]
+set_output_delay -min $out_min -clock core_clock {*}$port_clock [all_outputs]
 
 set axi_requests [rhn_ports {m_axi_aw*_o m_axi_w*_o m_axi_ar*_o m_axi_rready_o}]
 if {[llength $axi_requests] > 0} {
-  set_output_delay -max $same_cycle_max -clock core_clock $axi_requests
-  set_output_delay -min $out_min -clock core_clock $axi_requests
+  set_output_delay -max $same_cycle_max -clock core_clock {*}$port_clock $axi_requests
+  set_output_delay -min $out_min -clock core_clock {*}$port_clock $axi_requests
 }
 
 set_load 2.0 [all_outputs]
