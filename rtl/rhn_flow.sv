@@ -79,6 +79,11 @@ module rhn_flow
     output logic       idle_o
 );
 
+  localparam int unsigned EntryIndexWidth = $clog2(NumEntries);
+
+  typedef logic [EntryIndexWidth-1:0] entry_index_t;
+  typedef logic [NumEntries-1:0] entry_vector_t;
+
   // per-entry plan, written at allocation, at the decision and at the snoop outcome
   typedef struct packed {
     cache_state_e   grant;
@@ -104,8 +109,16 @@ module rhn_flow
     dir_state_t     update_state;
   } plan_t;
 
-  function automatic entry_mask_t hot(logic valid, entry_id_t entry);
-    entry_mask_t mask = '0;
+  function automatic entry_index_t entry_index(entry_id_t entry);
+    return entry_index_t'(entry);
+  endfunction
+
+  function automatic logic in_range(entry_id_t entry);
+    return 32'(entry) < NumEntries;
+  endfunction
+
+  function automatic entry_vector_t hot(logic valid, entry_index_t entry);
+    entry_vector_t mask = '0;
     mask[entry] = valid;
     return mask;
   endfunction
@@ -134,33 +147,35 @@ module rhn_flow
   // allocation register
   logic                            alloc_valid_q;
   alloc_t                          alloc_q;
-  alloc_t         [MaxEntries-1:0] table_q;
-  plan_t          [MaxEntries-1:0] plan_q;
-  plan_t          [MaxEntries-1:0] plan_d;
+  alloc_t         [NumEntries-1:0] table_q;
+  plan_t          [NumEntries-1:0] plan_q;
+  plan_t          [NumEntries-1:0] plan_d;
 
   // entry state
-  entry_mask_t                     alloc_hot;
-  entry_mask_t                     live;
-  entry_mask_t                     lookup_wait;
-  entry_mask_t                     sf_pend;
-  entry_mask_t                     lookup_pend;
-  entry_mask_t                     realloc_pend;
-  entry_mask_t                     snp_pend;
-  entry_mask_t                     mrd_pend;
-  entry_mask_t                     mwr_pend;
-  entry_mask_t                     rsp_pend;
-  entry_mask_t                     rcpt_pend;
-  entry_mask_t                     txd_pend;
-  entry_mask_t                     ack_wait;
-  entry_mask_t                     wdata_expect;
-  entry_mask_t                     beat0;
-  entry_mask_t                     beat1;
-  entry_mask_t                     snp_out_q;
+  entry_vector_t                   head;
+  entry_vector_t                   alloc_hot;
+  entry_vector_t                   live;
+  entry_vector_t                   lookup_wait;
+  entry_vector_t                   sf_pend;
+  entry_vector_t                   lookup_pend;
+  entry_vector_t                   realloc_pend;
+  entry_vector_t                   snp_pend;
+  entry_vector_t                   mrd_pend;
+  entry_vector_t                   mwr_pend;
+  entry_vector_t                   rsp_pend;
+  entry_vector_t                   rcpt_pend;
+  entry_vector_t                   txd_pend;
+  entry_vector_t                   ack_wait;
+  entry_vector_t                   wdata_expect;
+  entry_vector_t                   beat0;
+  entry_vector_t                   beat1;
+  entry_vector_t                   snp_out_q;
   logic                            engine_busy;
 
   // allocation plan
   alloc_t                          fresh;
-  entry_mask_t                     fresh_hot;
+  entry_index_t                    fresh_entry;
+  entry_vector_t                   fresh_hot;
   logic                            fresh_lookup;
   logic                            fresh_allocate;
   logic                            fresh_snp;
@@ -182,12 +197,12 @@ module rhn_flow
 
   // decision
   logic                            decide_valid;
-  entry_id_t                       decide_entry;
+  entry_index_t                    decide_entry;
   // the decision reads only the request fields it needs
   // verilator lint_off UNUSEDSIGNAL
   alloc_t                          decide_request;
   // verilator lint_on UNUSEDSIGNAL
-  entry_mask_t                     decide_hot;
+  entry_vector_t                   decide_hot;
   logic                            dec_snp;
   snp_op_e                         dec_snp_op;
   cluster_mask_t                   dec_snp_targets;
@@ -215,7 +230,7 @@ module rhn_flow
   dir_state_t                      dec_update_state;
 
   // snoop outcome
-  entry_id_t                       out_entry;
+  entry_index_t                    out_entry;
   // the outcome reads only the fields it needs
   // verilator lint_off UNUSEDSIGNAL
   alloc_t                          out_request;
@@ -224,7 +239,7 @@ module rhn_flow
   // verilator lint_off UNUSEDSIGNAL
   plan_t                           out_plan;
   // verilator lint_on UNUSEDSIGNAL
-  entry_mask_t                     out_hot;
+  entry_vector_t                   out_hot;
   logic                            out_mrd;
   mem_read_kind_e                  out_mrd_kind;
   logic                            out_txd_now;
@@ -242,55 +257,55 @@ module rhn_flow
   dir_state_t                      out_update_state;
 
   // events
-  entry_mask_t                     update_done_hot;
-  entry_mask_t                     alloc_done_hot;
-  entry_mask_t                     replay_hot;
-  entry_mask_t                     mdata_hot;
-  entry_mask_t                     mrcpt_hot;
-  entry_mask_t                     maccept_hot;
-  entry_mask_t                     wsent_hot;
-  entry_mask_t                     txdone_hot;
-  entry_mask_t                     ack_hot;
-  entry_mask_t                     beat0_hot;
-  entry_mask_t                     beat1_hot;
+  entry_vector_t                   update_done_hot;
+  entry_vector_t                   alloc_done_hot;
+  entry_vector_t                   replay_hot;
+  entry_vector_t                   mdata_hot;
+  entry_vector_t                   mrcpt_hot;
+  entry_vector_t                   maccept_hot;
+  entry_vector_t                   wsent_hot;
+  entry_vector_t                   txdone_hot;
+  entry_vector_t                   ack_hot;
+  entry_vector_t                   beat0_hot;
+  entry_vector_t                   beat1_hot;
 
   // jobs
-  entry_mask_t                     jobs_busy;
+  entry_vector_t                   jobs_busy;
   logic                            fresh_sent;
-  entry_mask_t                     lookup_sent_hot;
-  entry_mask_t                     realloc_sent_hot;
-  entry_mask_t                     update_sent_hot;
-  entry_mask_t                     snp_sent_hot;
-  entry_mask_t                     snp_blocked_hot;
-  entry_mask_t                     mrd_sent_hot;
-  entry_mask_t                     mrd_blocked_hot;
-  entry_mask_t                     mwr_sent_hot;
-  entry_mask_t                     rcpt_sent_hot;
-  entry_mask_t                     comp_sent_hot;
-  entry_mask_t                     dbid_sent_hot;
-  entry_mask_t                     txd_sent_hot;
-  entry_mask_t                     snp_accept_hot;
-  cache_state_e   [MaxEntries-1:0] plan_grant;
-  entry_mask_t                     plan_ordered;
-  way_id_t        [MaxEntries-1:0] plan_way;
-  snp_op_e        [MaxEntries-1:0] plan_snp_op;
-  cluster_mask_t  [MaxEntries-1:0] plan_snp_targets;
-  mem_read_kind_e [MaxEntries-1:0] plan_mrd_kind;
-  entry_mask_t                     plan_txd_sep;
-  rsp_op_e        [MaxEntries-1:0] plan_comp_op;
-  cache_state_e   [MaxEntries-1:0] plan_comp_state;
-  entry_mask_t                     plan_comp_nderr;
-  entry_mask_t                     plan_data_err;
-  entry_mask_t                     plan_write_partial;
-  entry_mask_t                     plan_update_invalidate;
-  dir_state_t     [MaxEntries-1:0] plan_update_state;
+  entry_vector_t                   lookup_sent_hot;
+  entry_vector_t                   realloc_sent_hot;
+  entry_vector_t                   update_sent_hot;
+  entry_vector_t                   snp_sent_hot;
+  entry_vector_t                   snp_blocked_hot;
+  entry_vector_t                   mrd_sent_hot;
+  entry_vector_t                   mrd_blocked_hot;
+  entry_vector_t                   mwr_sent_hot;
+  entry_vector_t                   rcpt_sent_hot;
+  entry_vector_t                   comp_sent_hot;
+  entry_vector_t                   dbid_sent_hot;
+  entry_vector_t                   txd_sent_hot;
+  entry_vector_t                   snp_accept_hot;
+  cache_state_e   [NumEntries-1:0] plan_grant;
+  entry_vector_t                   plan_ordered;
+  way_id_t        [NumEntries-1:0] plan_way;
+  snp_op_e        [NumEntries-1:0] plan_snp_op;
+  cluster_mask_t  [NumEntries-1:0] plan_snp_targets;
+  mem_read_kind_e [NumEntries-1:0] plan_mrd_kind;
+  entry_vector_t                   plan_txd_sep;
+  rsp_op_e        [NumEntries-1:0] plan_comp_op;
+  cache_state_e   [NumEntries-1:0] plan_comp_state;
+  entry_vector_t                   plan_comp_nderr;
+  entry_vector_t                   plan_data_err;
+  entry_vector_t                   plan_write_partial;
+  entry_vector_t                   plan_update_invalidate;
+  dir_state_t     [NumEntries-1:0] plan_update_state;
 
   // retirement
 
   // errors
   logic                            mdata_err;
   logic                            err_busy;
-  entry_mask_t                     copy_back;
+  entry_vector_t                   copy_back;
   logic                            idle_q;
 
 
@@ -299,21 +314,25 @@ module rhn_flow
     if (!rst_ni) begin
       alloc_valid_q <= 1'b0;
       alloc_q       <= '0;
-      for (int unsigned entry = 0; entry < MaxEntries; entry++) begin
+      for (int unsigned entry = 0; entry < NumEntries; entry++) begin
         table_q[entry] <= '0;
       end
     end else begin
       alloc_valid_q <= alloc_valid_i;
       if (alloc_valid_i) begin
-        alloc_q                <= alloc_i;
-        table_q[alloc_i.entry] <= alloc_i;
+        alloc_q                             <= alloc_i;
+        table_q[entry_index(alloc_i.entry)] <= alloc_i;
       end
     end
   end
 
+  // bits of head_i at and above NumEntries are zero
+  assign head = head_i[NumEntries-1:0];
+
   // plan of a new entry
   assign fresh = alloc_q;
-  assign fresh_hot = hot(alloc_valid_q, alloc_q.entry);
+  assign fresh_entry = entry_index(alloc_q.entry);
+  assign fresh_hot = hot(alloc_valid_q, fresh_entry);
 
   // the outputs that depend on a lookup result are not used at allocation
   // verilator lint_off PINCONNECTEMPTY
@@ -369,7 +388,7 @@ module rhn_flow
   // verilator lint_on PINCONNECTEMPTY
 
   // decision on the lookup result
-  assign decide_entry = sf_res_i.entry;
+  assign decide_entry = entry_index(sf_res_i.entry);
   assign decide_request = table_q[decide_entry];
   assign decide_valid = sf_res_valid_i && lookup_wait[decide_entry];
   assign decide_hot = hot(decide_valid, decide_entry);
@@ -428,7 +447,7 @@ module rhn_flow
   // verilator lint_on PINCONNECTEMPTY
 
   // snoop outcome
-  assign out_entry = snp_done_i.entry;
+  assign out_entry = entry_index(snp_done_i.entry);
   assign out_request = table_q[out_entry];
   assign out_plan = plan_q[out_entry];
   assign out_hot = hot(snp_done_valid_i, out_entry);
@@ -476,7 +495,7 @@ module rhn_flow
     plan_d = plan_q;
 
     if (alloc_valid_q) begin
-      plan_d[fresh.entry] = '{
+      plan_d[fresh_entry] = '{
           grant: fresh_grant,
           ordered: ordered_read(fresh.kind, fresh.opcode, fresh.order),
           after_read: 1'b0,
@@ -546,12 +565,12 @@ module rhn_flow
 
     for (int unsigned bank = 0; bank < SfBanks; bank++) begin
       if (sf_done_valid_i[bank] && sf_done_i[bank].kind == SfDoneAlloc) begin
-        plan_d[sf_done_i[bank].entry].way = sf_done_i[bank].way;
+        plan_d[entry_index(sf_done_i[bank].entry)].way = sf_done_i[bank].way;
       end
     end
 
     if (mem_data_valid_i && mdata_err) begin
-      plan_d[mem_data_i.entry].data_err = 1'b1;
+      plan_d[entry_index(mem_data_i.entry)].data_err = 1'b1;
     end
   end
 
@@ -565,7 +584,7 @@ module rhn_flow
 
   // plan fields seen by the job queues
   always_comb begin
-    for (int unsigned entry = 0; entry < MaxEntries; entry++) begin
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
       plan_grant[entry]             = plan_q[entry].grant;
       plan_ordered[entry]           = plan_q[entry].ordered;
       plan_way[entry]               = plan_q[entry].way;
@@ -584,11 +603,12 @@ module rhn_flow
   end
 
   rhn_flow_jobs #(
+      .NumEntries(NumEntries),
       .HomeNodeId(HomeNodeId)
   ) u_jobs (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .head_i             (head_i),
+      .head_i             (head),
       .live_i             (live),
       .table_i            (table_q),
       .grant_i            (plan_grant),
@@ -605,7 +625,7 @@ module rhn_flow
       .write_partial_i    (plan_write_partial),
       .update_invalidate_i(plan_update_invalidate),
       .update_state_i     (plan_update_state),
-      .fresh_valid_i      (alloc_valid_q && fresh_lookup && head_i[fresh.entry]),
+      .fresh_valid_i      (alloc_valid_q && fresh_lookup && head[fresh_entry]),
       .fresh_i            (fresh),
       .fresh_allocate_i   (fresh_allocate),
       .fresh_sent_o       (fresh_sent),
@@ -665,12 +685,14 @@ module rhn_flow
 
   // inbound events
   always_comb begin
-    for (int unsigned entry = 0; entry < MaxEntries; entry++) begin
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
       copy_back[entry] = is_copy_back(table_q[entry].opcode);
     end
   end
 
-  rhn_flow_events u_events (
+  rhn_flow_events #(
+      .NumEntries(NumEntries)
+  ) u_events (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .sf_done_valid_i       (sf_done_valid_i),
@@ -712,7 +734,7 @@ module rhn_flow
   );
 
   // entry engines
-  assign alloc_hot = hot(alloc_valid_i, alloc_i.entry);
+  assign alloc_hot = hot(alloc_valid_i, entry_index(alloc_i.entry));
 
   rhn_flow_engine #(
       .NumEntries(NumEntries)
@@ -720,7 +742,7 @@ module rhn_flow
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .alloc_hot_i(alloc_hot),
-      .head_i(head_i),
+      .head_i(head),
       .fresh_hot_i(fresh_hot),
       .fresh_lookup_i(fresh_lookup),
       .fresh_lookup_sent_i(fresh_sent),
@@ -820,7 +842,7 @@ module rhn_flow
   end
 
   // checks
-  `RHN_ASSERT_INIT(EntriesValid, NumEntries >= 1 && NumEntries <= MaxEntries)
+  `RHN_ASSERT_INIT(EntriesValid, NumEntries >= 2 && NumEntries <= MaxEntries)
   `RHN_ASSERT_STABLE_HANDSHAKE(SfLookup, sf_lookup_valid_o, sf_lookup_ready_i, sf_lookup_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(SfUpdate, sf_update_valid_o, sf_update_ready_i, sf_update_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(SnpJob, snp_job_valid_o, snp_job_ready_i, snp_job_o)
@@ -828,23 +850,44 @@ module rhn_flow
   `RHN_ASSERT_STABLE_HANDSHAKE(MemWrite, mem_write_valid_o, mem_write_ready_i, mem_write_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(Rsp, rsp_valid_o, rsp_ready_i, rsp_flit_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(TxJob, tx_job_valid_o, tx_job_ready_i, tx_job_o)
-  `RHN_ASSERT(OneRetire, retire_valid_o |-> !live[retire_o])
-  `RHN_ASSERT(SfLookupLive,
-              sf_lookup_valid_o |-> live[sf_lookup_o.entry] && head_i[sf_lookup_o.entry])
-  `RHN_ASSERT(SfUpdateLive,
-              sf_update_valid_o |-> live[sf_update_o.entry] && head_i[sf_update_o.entry])
-  `RHN_ASSERT(SnpJobLive, snp_job_valid_o |-> live[snp_job_o.entry] && head_i[snp_job_o.entry])
-  `RHN_ASSERT(MemReadLive, mem_read_valid_o |-> live[mem_read_o.entry] && head_i[mem_read_o.entry])
-  `RHN_ASSERT(MemWriteLive,
-              mem_write_valid_o |-> live[mem_write_o.entry] && head_i[mem_write_o.entry])
-  `RHN_ASSERT(TxJobLive, tx_job_valid_o |-> live[tx_job_o.entry] && head_i[tx_job_o.entry])
-  `RHN_ASSERT(OneSnoopJob, (snp_job_valid_o && snp_job_ready_i) |-> !snp_out_q[snp_job_o.entry])
-  `RHN_ASSERT(SnoopDoneExpected, snp_done_valid_i |-> snp_out_q[snp_done_i.entry])
-  `RHN_ASSERT(LookupResultExpected, sf_res_valid_i |-> live[sf_res_i.entry])
+  `RHN_ASSERT(OneRetire, retire_valid_o |-> !live[entry_index(retire_o)])
+  `RHN_ASSERT(SfLookupLive, sf_lookup_valid_o |-> live[entry_index(sf_lookup_o.entry
+                            )] && head[entry_index(sf_lookup_o.entry)])
+  `RHN_ASSERT(SfUpdateLive, sf_update_valid_o |-> live[entry_index(sf_update_o.entry
+                            )] && head[entry_index(sf_update_o.entry)])
+  `RHN_ASSERT(SnpJobLive, snp_job_valid_o |-> live[entry_index(snp_job_o.entry
+                          )] && head[entry_index(snp_job_o.entry)])
+  `RHN_ASSERT(MemReadLive, mem_read_valid_o |-> live[entry_index(mem_read_o.entry
+                           )] && head[entry_index(mem_read_o.entry)])
+  `RHN_ASSERT(MemWriteLive, mem_write_valid_o |-> live[entry_index(mem_write_o.entry
+                            )] && head[entry_index(mem_write_o.entry)])
+  `RHN_ASSERT(TxJobLive, tx_job_valid_o |-> live[entry_index(tx_job_o.entry)] && head[entry_index(
+                         tx_job_o.entry)])
+  `RHN_ASSERT(OneSnoopJob, (snp_job_valid_o && snp_job_ready_i) |-> !snp_out_q[entry_index(
+                           snp_job_o.entry)])
+  `RHN_ASSERT(SnoopDoneExpected, snp_done_valid_i |-> snp_out_q[out_entry])
+  `RHN_ASSERT(LookupResultExpected, sf_res_valid_i |-> live[decide_entry])
   `RHN_ASSERT(NoHomeDirty, tx_job_valid_o |-> !tx_job_o.resp.pass_dirty)
   `RHN_ASSERT_KNOWN(AllocValidKnown, alloc_valid_i)
   `RHN_ASSERT_KNOWN(ResValidKnown, sf_res_valid_i)
   `RHN_ASSERT_KNOWN(DoneValidKnown, snp_done_valid_i)
   `RHN_COVER(ReplayedAllocation, replay_hot != '0)
+
+  // entry IDs from the other units
+  `RHN_ASSERT(HeadInRange, head_i == entry_mask_t'(head))
+  `RHN_ASSERT(AllocInRange, alloc_valid_i |-> in_range(alloc_i.entry))
+  `RHN_ASSERT(ResultInRange, sf_res_valid_i |-> in_range(sf_res_i.entry))
+  `RHN_ASSERT(RspInRange, rsp_event_valid_i |-> in_range(rsp_event_i.entry))
+  `RHN_ASSERT(DatInRange, dat_event_valid_i |-> in_range(dat_event_i.entry))
+  `RHN_ASSERT(SnoopDoneInRange, snp_done_valid_i |-> in_range(snp_done_i.entry))
+  `RHN_ASSERT(MemDataInRange, mem_data_valid_i |-> in_range(mem_data_i.entry))
+  `RHN_ASSERT(MemReceiptInRange, mem_receipt_valid_i |-> in_range(mem_receipt_i.entry))
+  `RHN_ASSERT(MemAcceptInRange, mem_accept_valid_i |-> in_range(mem_accept_i.entry))
+  `RHN_ASSERT(WriteSentInRange, mem_write_sent_valid_i |-> in_range(mem_write_sent_i.entry))
+  `RHN_ASSERT(TxDoneInRange, tx_done_valid_i |-> in_range(tx_done_i))
+
+  for (genvar bank = 0; bank < SfBanks; bank++) begin : gen_done_check
+    `RHN_ASSERT(SfDoneInRange, sf_done_valid_i[bank] |-> in_range(sf_done_i[bank].entry))
+  end
 
 endmodule

@@ -3,7 +3,10 @@
 module rhn_flow_engine
   import rhn_pkg::*;
 #(
-    parameter int unsigned NumEntries = 64
+    parameter int unsigned NumEntries = 64,
+    localparam int unsigned EntryIndexWidth = $clog2(NumEntries),
+    localparam type entry_index_t = logic [EntryIndexWidth-1:0],
+    localparam type entry_vector_t = logic [NumEntries-1:0]
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset synchronously
@@ -11,11 +14,11 @@ module rhn_flow_engine
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input entry_mask_t alloc_hot_i,
-    input entry_mask_t head_i,
+    input entry_vector_t alloc_hot_i,
+    input entry_vector_t head_i,
 
     // plan of a new entry
-    input entry_mask_t    fresh_hot_i,
+    input entry_vector_t  fresh_hot_i,
     input logic           fresh_lookup_i,
     input logic           fresh_lookup_sent_i,
     input logic           fresh_ack_i,
@@ -29,7 +32,7 @@ module rhn_flow_engine
     input logic           fresh_wdata_write_i,
 
     // decision
-    input entry_mask_t    decide_hot_i,
+    input entry_vector_t  decide_hot_i,
     input logic           dec_snp_i,
     input logic           dec_mrd_i,
     input mem_read_kind_e dec_mrd_kind_i,
@@ -41,7 +44,7 @@ module rhn_flow_engine
     input logic           dec_wdata_write_i,
 
     // snoop outcome
-    input entry_mask_t    out_hot_i,
+    input entry_vector_t  out_hot_i,
     input logic           out_mrd_i,
     input mem_read_kind_e out_mrd_kind_i,
     input logic           out_txd_now_i,
@@ -55,110 +58,100 @@ module rhn_flow_engine
     input logic           out_update_i,
 
     // events
-    input entry_mask_t update_done_hot_i,
-    input entry_mask_t alloc_done_hot_i,
-    input entry_mask_t replay_hot_i,
-    input entry_mask_t mdata_hot_i,
-    input entry_mask_t mrcpt_hot_i,
-    input entry_mask_t maccept_hot_i,
-    input entry_mask_t wsent_hot_i,
-    input entry_mask_t txdone_hot_i,
-    input entry_mask_t ack_hot_i,
-    input entry_mask_t beat0_hot_i,
-    input entry_mask_t beat1_hot_i,
+    input entry_vector_t update_done_hot_i,
+    input entry_vector_t alloc_done_hot_i,
+    input entry_vector_t replay_hot_i,
+    input entry_vector_t mdata_hot_i,
+    input entry_vector_t mrcpt_hot_i,
+    input entry_vector_t maccept_hot_i,
+    input entry_vector_t wsent_hot_i,
+    input entry_vector_t txdone_hot_i,
+    input entry_vector_t ack_hot_i,
+    input entry_vector_t beat0_hot_i,
+    input entry_vector_t beat1_hot_i,
 
     // jobs shown on their ports
-    input entry_mask_t lookup_sent_hot_i,
-    input entry_mask_t realloc_sent_hot_i,
-    input entry_mask_t update_sent_hot_i,
-    input entry_mask_t snp_sent_hot_i,
-    input entry_mask_t snp_blocked_hot_i,
-    input entry_mask_t mrd_sent_hot_i,
-    input entry_mask_t mrd_blocked_hot_i,
-    input entry_mask_t mwr_sent_hot_i,
-    input entry_mask_t rcpt_sent_hot_i,
-    input entry_mask_t comp_sent_hot_i,
-    input entry_mask_t dbid_sent_hot_i,
-    input entry_mask_t txd_sent_hot_i,
-    input entry_mask_t queue_busy_i,
+    input entry_vector_t lookup_sent_hot_i,
+    input entry_vector_t realloc_sent_hot_i,
+    input entry_vector_t update_sent_hot_i,
+    input entry_vector_t snp_sent_hot_i,
+    input entry_vector_t snp_blocked_hot_i,
+    input entry_vector_t mrd_sent_hot_i,
+    input entry_vector_t mrd_blocked_hot_i,
+    input entry_vector_t mwr_sent_hot_i,
+    input entry_vector_t rcpt_sent_hot_i,
+    input entry_vector_t comp_sent_hot_i,
+    input entry_vector_t dbid_sent_hot_i,
+    input entry_vector_t txd_sent_hot_i,
+    input entry_vector_t queue_busy_i,
 
     // state
-    output entry_mask_t live_o,
-    output entry_mask_t lookup_wait_o,
-    output entry_mask_t sf_pend_o,
-    output entry_mask_t lookup_pend_o,
-    output entry_mask_t realloc_pend_o,
-    output entry_mask_t snp_pend_o,
-    output entry_mask_t mrd_pend_o,
-    output entry_mask_t mwr_pend_o,
-    output entry_mask_t rsp_pend_o,
-    output entry_mask_t rcpt_pend_o,
-    output entry_mask_t txd_pend_o,
-    output entry_mask_t ack_wait_o,
-    output entry_mask_t wdata_expect_o,
-    output entry_mask_t beat0_o,
-    output entry_mask_t beat1_o,
-    output logic        busy_o,
+    output entry_vector_t live_o,
+    output entry_vector_t lookup_wait_o,
+    output entry_vector_t sf_pend_o,
+    output entry_vector_t lookup_pend_o,
+    output entry_vector_t realloc_pend_o,
+    output entry_vector_t snp_pend_o,
+    output entry_vector_t mrd_pend_o,
+    output entry_vector_t mwr_pend_o,
+    output entry_vector_t rsp_pend_o,
+    output entry_vector_t rcpt_pend_o,
+    output entry_vector_t txd_pend_o,
+    output entry_vector_t ack_wait_o,
+    output entry_vector_t wdata_expect_o,
+    output entry_vector_t beat0_o,
+    output entry_vector_t beat1_o,
+    output logic          busy_o,
 
     // retirement
     output logic      retire_valid_o,
     output entry_id_t retire_o
 );
 
-  entry_mask_t live_q;
-  entry_mask_t ack_wait_q;
-  entry_mask_t lookup_wait_q;
-  entry_mask_t lookup_pend_q;
-  entry_mask_t alloc_wait_q;
-  entry_mask_t realloc_pend_q;
-  entry_mask_t update_pend_q;
-  entry_mask_t update_wait_q;
-  entry_mask_t snp_pend_q;
-  entry_mask_t snp_wait_q;
-  entry_mask_t mrd_pend_q;
-  entry_mask_t mdata_wait_q;
-  entry_mask_t mrcpt_wait_q;
-  entry_mask_t txd_on_data_q;
-  entry_mask_t mwr_on_data_q;
-  entry_mask_t rcpt_on_receipt_q;
-  entry_mask_t rcpt_on_accept_q;
-  entry_mask_t txd_pend_q;
-  entry_mask_t txd_wait_q;
-  entry_mask_t mwr_pend_q;
-  entry_mask_t wsent_wait_q;
-  entry_mask_t comp_on_write_q;
-  entry_mask_t comp_pend_q;
-  entry_mask_t rcpt_pend_q;
-  entry_mask_t wdata_expect_q;
-  entry_mask_t wdata_write_q;
-  entry_mask_t beat0_q;
-  entry_mask_t beat1_q;
+  entry_vector_t live_q;
+  entry_vector_t ack_wait_q;
+  entry_vector_t lookup_wait_q;
+  entry_vector_t lookup_pend_q;
+  entry_vector_t alloc_wait_q;
+  entry_vector_t realloc_pend_q;
+  entry_vector_t update_pend_q;
+  entry_vector_t update_wait_q;
+  entry_vector_t snp_pend_q;
+  entry_vector_t snp_wait_q;
+  entry_vector_t mrd_pend_q;
+  entry_vector_t mdata_wait_q;
+  entry_vector_t mrcpt_wait_q;
+  entry_vector_t txd_on_data_q;
+  entry_vector_t mwr_on_data_q;
+  entry_vector_t rcpt_on_receipt_q;
+  entry_vector_t rcpt_on_accept_q;
+  entry_vector_t txd_pend_q;
+  entry_vector_t txd_wait_q;
+  entry_vector_t mwr_pend_q;
+  entry_vector_t wsent_wait_q;
+  entry_vector_t comp_on_write_q;
+  entry_vector_t comp_pend_q;
+  entry_vector_t rcpt_pend_q;
+  entry_vector_t wdata_expect_q;
+  entry_vector_t wdata_write_q;
+  entry_vector_t beat0_q;
+  entry_vector_t beat1_q;
 
-  entry_mask_t fresh_lookup;
-  entry_mask_t fresh_mrd;
-  entry_mask_t dec_mrd;
-  entry_mask_t out_mrd;
-  entry_mask_t home_read;
-  entry_mask_t direct_read;
-  entry_mask_t receipt_on_mem;
-  entry_mask_t wdata_done;
-  entry_mask_t entry_busy;
-  entry_mask_t retire_ready;
-  entry_mask_t retire_hot;
-  logic        retire_pick_valid;
-  entry_id_t   retire_pick_entry;
+  entry_vector_t fresh_lookup;
+  entry_vector_t fresh_mrd;
+  entry_vector_t dec_mrd;
+  entry_vector_t out_mrd;
+  entry_vector_t home_read;
+  entry_vector_t direct_read;
+  entry_vector_t receipt_on_mem;
+  entry_vector_t wdata_done;
+  entry_vector_t entry_busy;
+  entry_vector_t retire_ready;
+  entry_vector_t retire_hot;
+  logic          retire_pick_valid;
+  entry_index_t  retire_pick_entry;
 
-  function automatic entry_mask_t used_entries();
-    entry_mask_t mask = '0;
-    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      mask[entry] = 1'b1;
-    end
-    return mask;
-  endfunction
-
-  localparam entry_mask_t UsedEntries = used_entries();
-
-  function automatic entry_mask_t when(logic condition, entry_mask_t mask);
+  function automatic entry_vector_t when(logic condition, entry_vector_t mask);
     return condition ? mask : '0;
   endfunction
 
@@ -312,7 +305,9 @@ module rhn_flow_engine
                       fresh_hot_i;
   assign retire_ready = live_q & head_i & ~entry_busy;
 
-  rhn_flow_retire u_retire (
+  rhn_flow_retire #(
+      .NumEntries(NumEntries)
+  ) u_retire (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ready_i       (retire_ready),
@@ -346,11 +341,10 @@ module rhn_flow_engine
   assign busy_o = (live_q != '0) || retire_valid_o;
 
   // checks
-  `RHN_ASSERT_INIT(EntriesValid, NumEntries >= 1 && NumEntries <= MaxEntries)
+  `RHN_ASSERT_INIT(EntriesValid, NumEntries >= 2 && NumEntries <= MaxEntries)
   `RHN_ASSERT(AllocFree, (alloc_hot_i & live_q) == '0)
   `RHN_ASSERT(RetireLive, retire_pick_valid |-> live_q[retire_pick_entry])
   `RHN_ASSERT(RetireHead, retire_pick_valid |-> head_i[retire_pick_entry])
-  `RHN_ASSERT(EntryInRange, (live_q & ~UsedEntries) == '0)
   `RHN_ASSERT(
       SentLive,
       ((snp_sent_hot_i | mrd_sent_hot_i | mwr_sent_hot_i | txd_sent_hot_i | rcpt_sent_hot_i | comp_sent_hot_i | lookup_sent_hot_i | realloc_sent_hot_i | update_sent_hot_i) & ~live_q) == '0)
@@ -365,7 +359,7 @@ module rhn_flow_engine
   `RHN_COVER(RetireBackToBack, retire_valid_o && retire_pick_valid)
 
 `ifdef RHN_ASSERTIONS_ON
-  entry_mask_t event_hot;
+  entry_vector_t event_hot;
 
   assign event_hot = update_done_hot_i | alloc_done_hot_i | replay_hot_i | mdata_hot_i |
                      mrcpt_hot_i | maccept_hot_i | wsent_hot_i | txdone_hot_i | ack_hot_i |
@@ -376,7 +370,7 @@ module rhn_flow_engine
   `RHN_ASSERT(IdleWhenFree, (entry_busy & ~live_q) == '0)
 
   // memory writes owed by an entry, from the plan until the write data has left
-  entry_mask_t write_owed_q;
+  entry_vector_t write_owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

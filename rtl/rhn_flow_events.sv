@@ -2,7 +2,12 @@
 
 module rhn_flow_events
   import rhn_pkg::*;
-(
+#(
+    parameter int unsigned NumEntries = 64,
+    localparam int unsigned EntryIndexWidth = $clog2(NumEntries),
+    localparam type entry_index_t = logic [EntryIndexWidth-1:0],
+    localparam type entry_vector_t = logic [NumEntries-1:0]
+) (
     input logic clk_i,
     // disable iff in the assertions samples the reset synchronously
     // verilator lint_off SYNCASYNCNET
@@ -39,25 +44,25 @@ module rhn_flow_events
     // verilator lint_on UNUSEDSIGNAL
 
     // entries that accept them
-    input entry_mask_t ack_wait_i,
-    input entry_mask_t wdata_expect_i,
-    input entry_mask_t copy_back_i,
-    input entry_mask_t beat0_i,
-    input entry_mask_t beat1_i,
+    input entry_vector_t ack_wait_i,
+    input entry_vector_t wdata_expect_i,
+    input entry_vector_t copy_back_i,
+    input entry_vector_t beat0_i,
+    input entry_vector_t beat1_i,
 
     // events by entry
-    output entry_mask_t update_done_hot_o,
-    output entry_mask_t alloc_done_hot_o,
-    output entry_mask_t replay_hot_o,
-    output entry_mask_t mdata_hot_o,
-    output logic        mdata_err_o,
-    output entry_mask_t mrcpt_hot_o,
-    output entry_mask_t maccept_hot_o,
-    output entry_mask_t wsent_hot_o,
-    output entry_mask_t txdone_hot_o,
-    output entry_mask_t ack_hot_o,
-    output entry_mask_t beat0_hot_o,
-    output entry_mask_t beat1_hot_o,
+    output entry_vector_t update_done_hot_o,
+    output entry_vector_t alloc_done_hot_o,
+    output entry_vector_t replay_hot_o,
+    output entry_vector_t mdata_hot_o,
+    output logic          mdata_err_o,
+    output entry_vector_t mrcpt_hot_o,
+    output entry_vector_t maccept_hot_o,
+    output entry_vector_t wsent_hot_o,
+    output entry_vector_t txdone_hot_o,
+    output entry_vector_t ack_hot_o,
+    output entry_vector_t beat0_hot_o,
+    output entry_vector_t beat1_hot_o,
 
     // errors
     output logic       err_valid_o,
@@ -65,21 +70,26 @@ module rhn_flow_events
     output logic       err_busy_o
 );
 
-  logic       rsp_ack;
-  logic       rsp_unexpected;
-  logic       dat_write;
-  logic       dat_expected;
-  logic       dat_unexpected;
-  err_event_t rsp_error;
-  err_event_t dat_error;
-  logic       err_valid_q;
-  err_event_t err_q;
-  logic       spill_valid_q;
-  err_event_t spill_q;
+  logic         rsp_ack;
+  logic         rsp_unexpected;
+  logic         dat_write;
+  entry_index_t dat_entry;
+  logic         dat_expected;
+  logic         dat_unexpected;
+  err_event_t   rsp_error;
+  err_event_t   dat_error;
+  logic         err_valid_q;
+  err_event_t   err_q;
+  logic         spill_valid_q;
+  err_event_t   spill_q;
 
-  function automatic entry_mask_t hot(logic valid, entry_id_t entry);
-    entry_mask_t mask = '0;
-    mask[entry] = valid;
+  function automatic entry_index_t entry_index(entry_id_t entry);
+    return entry_index_t'(entry);
+  endfunction
+
+  function automatic entry_vector_t hot(logic valid, entry_id_t entry);
+    entry_vector_t mask = '0;
+    mask[entry_index(entry)] = valid;
     return mask;
   endfunction
 
@@ -109,19 +119,22 @@ module rhn_flow_events
   assign txdone_hot_o = hot(tx_done_valid_i, tx_done_i);
 
   // CompAck; snoop responses belong to rhn_snoop
-  assign rsp_ack = rsp_event_valid_i && rsp_event_i.opcode == RspCompAck &&
-                   ack_wait_i[rsp_event_i.entry];
+  assign rsp_ack = rsp_event_valid_i && rsp_event_i.opcode == RspCompAck && ack_wait_i[entry_index(
+      rsp_event_i.entry
+  )];
   assign rsp_unexpected = rsp_event_valid_i && !rsp_ack &&
                           !(rsp_event_i.opcode inside {RspSnpResp, RspSnpRespFwded});
   assign ack_hot_o = hot(rsp_ack, rsp_event_i.entry);
 
   // write data beats of a granted DBID
+  assign dat_entry = entry_index(dat_event_i.entry);
+
   always_comb begin
     dat_write = dat_event_valid_i &&
                 (dat_event_i.opcode inside {DatCopyBackWrData, DatNonCopyBackWrData});
-    dat_expected = wdata_expect_i[dat_event_i.entry] &&
-        (copy_back_i[dat_event_i.entry] == (dat_event_i.opcode == DatCopyBackWrData
-         )) && !(dat_event_i.data_id == 1'b0 ? beat0_i[dat_event_i.entry] : beat1_i[dat_event_i.entry]);
+    dat_expected = wdata_expect_i[dat_entry] &&
+        (copy_back_i[dat_entry] == (dat_event_i.opcode == DatCopyBackWrData)) &&
+        !(dat_event_i.data_id == 1'b0 ? beat0_i[dat_entry] : beat1_i[dat_entry]);
   end
 
   assign dat_unexpected = dat_event_valid_i && !(dat_write && dat_expected) &&

@@ -3,7 +3,11 @@
 module rhn_flow_jobs
   import rhn_pkg::*;
 #(
-    parameter node_id_t HomeNodeId = 7'd32
+    parameter int unsigned NumEntries = 64,
+    parameter node_id_t HomeNodeId = 7'd32,
+    localparam int unsigned EntryIndexWidth = $clog2(NumEntries),
+    localparam type entry_index_t = logic [EntryIndexWidth-1:0],
+    localparam type entry_vector_t = logic [NumEntries-1:0]
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset synchronously
@@ -11,25 +15,25 @@ module rhn_flow_jobs
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input entry_mask_t head_i,
-    input entry_mask_t live_i,
+    input entry_vector_t head_i,
+    input entry_vector_t live_i,
 
     // requests and their plans
-    input alloc_t         [MaxEntries-1:0] table_i,
-    input cache_state_e   [MaxEntries-1:0] grant_i,
-    input entry_mask_t                     ordered_i,
-    input way_id_t        [MaxEntries-1:0] way_i,
-    input snp_op_e        [MaxEntries-1:0] snp_op_i,
-    input cluster_mask_t  [MaxEntries-1:0] snp_targets_i,
-    input mem_read_kind_e [MaxEntries-1:0] mrd_kind_i,
-    input entry_mask_t                     txd_sep_i,
-    input rsp_op_e        [MaxEntries-1:0] comp_op_i,
-    input cache_state_e   [MaxEntries-1:0] comp_state_i,
-    input entry_mask_t                     comp_nderr_i,
-    input entry_mask_t                     data_err_i,
-    input entry_mask_t                     write_partial_i,
-    input entry_mask_t                     update_invalidate_i,
-    input dir_state_t     [MaxEntries-1:0] update_state_i,
+    input alloc_t         [NumEntries-1:0] table_i,
+    input cache_state_e   [NumEntries-1:0] grant_i,
+    input entry_vector_t                   ordered_i,
+    input way_id_t        [NumEntries-1:0] way_i,
+    input snp_op_e        [NumEntries-1:0] snp_op_i,
+    input cluster_mask_t  [NumEntries-1:0] snp_targets_i,
+    input mem_read_kind_e [NumEntries-1:0] mrd_kind_i,
+    input entry_vector_t                   txd_sep_i,
+    input rsp_op_e        [NumEntries-1:0] comp_op_i,
+    input cache_state_e   [NumEntries-1:0] comp_state_i,
+    input entry_vector_t                   comp_nderr_i,
+    input entry_vector_t                   data_err_i,
+    input entry_vector_t                   write_partial_i,
+    input entry_vector_t                   update_invalidate_i,
+    input dir_state_t     [NumEntries-1:0] update_state_i,
 
     // lookup of a new entry that is head at once
     input  logic   fresh_valid_i,
@@ -42,7 +46,7 @@ module rhn_flow_jobs
 
     // first jobs of a decision
     input logic           decide_valid_i,
-    input entry_id_t      decide_entry_i,
+    input entry_index_t   decide_entry_i,
     input logic           dec_snp_i,
     input snp_op_e        dec_snp_op_i,
     input cluster_mask_t  dec_snp_targets_i,
@@ -51,31 +55,31 @@ module rhn_flow_jobs
     input cache_state_e   dec_grant_i,
 
     // pending jobs
-    input entry_mask_t sf_pend_i,
-    input entry_mask_t lookup_pend_i,
-    input entry_mask_t realloc_pend_i,
-    input entry_mask_t snp_pend_i,
-    input entry_mask_t mrd_pend_i,
-    input entry_mask_t mwr_pend_i,
-    input entry_mask_t rsp_pend_i,
-    input entry_mask_t rcpt_pend_i,
-    input entry_mask_t txd_pend_i,
+    input entry_vector_t sf_pend_i,
+    input entry_vector_t lookup_pend_i,
+    input entry_vector_t realloc_pend_i,
+    input entry_vector_t snp_pend_i,
+    input entry_vector_t mrd_pend_i,
+    input entry_vector_t mwr_pend_i,
+    input entry_vector_t rsp_pend_i,
+    input entry_vector_t rcpt_pend_i,
+    input entry_vector_t txd_pend_i,
 
     // jobs shown on their ports
-    output entry_mask_t lookup_sent_hot_o,
-    output entry_mask_t realloc_sent_hot_o,
-    output entry_mask_t update_sent_hot_o,
-    output entry_mask_t snp_sent_hot_o,
-    output entry_mask_t snp_blocked_hot_o,
-    output entry_mask_t mrd_sent_hot_o,
-    output entry_mask_t mrd_blocked_hot_o,
-    output entry_mask_t mwr_sent_hot_o,
-    output entry_mask_t rcpt_sent_hot_o,
-    output entry_mask_t comp_sent_hot_o,
-    output entry_mask_t dbid_sent_hot_o,
-    output entry_mask_t txd_sent_hot_o,
-    output entry_mask_t busy_o,
-    output entry_mask_t snp_accept_hot_o,
+    output entry_vector_t lookup_sent_hot_o,
+    output entry_vector_t realloc_sent_hot_o,
+    output entry_vector_t update_sent_hot_o,
+    output entry_vector_t snp_sent_hot_o,
+    output entry_vector_t snp_blocked_hot_o,
+    output entry_vector_t mrd_sent_hot_o,
+    output entry_vector_t mrd_blocked_hot_o,
+    output entry_vector_t mwr_sent_hot_o,
+    output entry_vector_t rcpt_sent_hot_o,
+    output entry_vector_t comp_sent_hot_o,
+    output entry_vector_t dbid_sent_hot_o,
+    output entry_vector_t txd_sent_hot_o,
+    output entry_vector_t busy_o,
+    output entry_vector_t snp_accept_hot_o,
 
     // ports
     output logic           sf_lookup_valid_o,
@@ -109,21 +113,25 @@ module rhn_flow_jobs
     mem_read_job_t mrd;
   } issue_t;
 
-  function automatic entry_mask_t others_first(entry_mask_t want, entry_mask_t last);
+  function automatic entry_vector_t others_first(entry_vector_t want, entry_vector_t last);
     return (want & ~last) != '0 ? want & ~last : want;
   endfunction
 
-  function automatic entry_mask_t hot(logic valid, entry_id_t entry);
-    entry_mask_t mask = '0;
+  function automatic entry_index_t entry_index(entry_id_t entry);
+    return entry_index_t'(entry);
+  endfunction
+
+  function automatic entry_vector_t hot(logic valid, entry_index_t entry);
+    entry_vector_t mask = '0;
     mask[entry] = valid;
     return mask;
   endfunction
 
-  function automatic snp_job_t snoop_job(entry_id_t entry, line_t line, node_id_t src_id,
+  function automatic snp_job_t snoop_job(entry_index_t entry, line_t line, node_id_t src_id,
                                          txn_id_t txn_id, snp_op_e opcode, cluster_mask_t targets);
     snp_job_t job;
     job = '{
-        entry: entry,
+        entry: entry_id_t'(entry),
         opcode: opcode,
         targets: targets,
         fwd_nid: '0,
@@ -138,12 +146,12 @@ module rhn_flow_jobs
     return job;
   endfunction
 
-  function automatic mem_read_job_t read_job(entry_id_t entry, line_t line, node_id_t src_id,
+  function automatic mem_read_job_t read_job(entry_index_t entry, line_t line, node_id_t src_id,
                                              txn_id_t txn_id, logic ordered, mem_read_kind_e kind,
                                              cache_state_e grant);
     mem_read_job_t job;
     job = '{
-        entry: entry,
+        entry: entry_id_t'(entry),
         line: line,
         kind: kind,
         ordered: ordered,
@@ -165,47 +173,47 @@ module rhn_flow_jobs
   // verilator lint_on UNUSEDSIGNAL
   issue_t         issue_d;
   issue_t         issue_q;
-  entry_id_t      issue_entry_q;
+  entry_index_t   issue_entry_q;
   logic           sf_direct_blocked;
   sf_req_t        sf_direct_req;
-  entry_id_t      lookup_pick_entry;
+  entry_index_t   lookup_pick_entry;
   sf_req_t        lookup_pick_req;
   logic           lookup_pick_allocate;
   logic           lookup_pick_sent;
-  entry_mask_t    lookup_busy;
-  entry_id_t      update_pick_entry;
+  entry_vector_t  lookup_busy;
+  entry_index_t   update_pick_entry;
   sf_req_t        update_pick_req;
   logic           update_pick_allocate;
   logic           update_pick_sent;
-  entry_mask_t    update_busy;
-  entry_mask_t    walk_bi;
-  entry_mask_t    lookup_want;
-  entry_mask_t    update_want;
-  entry_mask_t    lookup_req;
-  entry_mask_t    update_req;
-  entry_id_t      snp_pick_entry;
+  entry_vector_t  update_busy;
+  entry_vector_t  walk_bi;
+  entry_vector_t  lookup_want;
+  entry_vector_t  update_want;
+  entry_vector_t  lookup_req;
+  entry_vector_t  update_req;
+  entry_index_t   snp_pick_entry;
   snp_job_t       snp_pick_job;
   logic           snp_pick_sent;
   logic           snp_blocked;
-  entry_mask_t    snp_busy;
-  entry_id_t      mrd_pick_entry;
+  entry_vector_t  snp_busy;
+  entry_index_t   mrd_pick_entry;
   mem_read_job_t  mrd_pick_job;
   logic           mrd_pick_sent;
   logic           mrd_blocked;
-  entry_mask_t    mrd_busy;
-  entry_id_t      mwr_pick_entry;
+  entry_vector_t  mrd_busy;
+  entry_index_t   mwr_pick_entry;
   mem_write_job_t mwr_pick_job;
   logic           mwr_pick_sent;
-  entry_mask_t    mwr_busy;
-  entry_id_t      rsp_pick_entry;
+  entry_vector_t  mwr_busy;
+  entry_index_t   rsp_pick_entry;
   rsp_flit_t      rsp_pick_flit;
   logic           rsp_pick_receipt;
   logic           rsp_pick_sent;
-  entry_mask_t    rsp_busy;
-  entry_id_t      txd_pick_entry;
+  entry_vector_t  rsp_busy;
+  entry_index_t   txd_pick_entry;
   dbuf_tx_job_t   txd_pick_job;
   logic           txd_pick_sent;
-  entry_mask_t    txd_busy;
+  entry_vector_t  txd_busy;
 
   // The first snoop and memory read leave from this register in the cycle after the
   // decision, without passing an arbiter.
@@ -268,7 +276,7 @@ module rhn_flow_jobs
   // Walker BIs take a filter port only when no other entry waits for it, so a
   // domain exit does not crowd the other requesters out of the filter.
   always_comb begin
-    for (int unsigned entry = 0; entry < MaxEntries; entry++) begin
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
       walk_bi[entry] = table_i[entry].kind == AllocWalkBi;
     end
   end
@@ -285,7 +293,7 @@ module rhn_flow_jobs
 
   assign lookup_pick_req = '{
           op: SfLookup,
-          entry: lookup_pick_entry,
+          entry: entry_id_t'(lookup_pick_entry),
           line: table_i[lookup_pick_entry].line,
           allocate: lookup_pick_allocate,
           requester: table_i[lookup_pick_entry].src_id[ClusterIdWidth-1:0],
@@ -296,6 +304,7 @@ module rhn_flow_jobs
       };
 
   rhn_flow_queue #(
+      .NumEntries(NumEntries),
       .T(sf_req_t)
   ) u_lookup_queue (
       .clk_i           (clk_i),
@@ -305,7 +314,7 @@ module rhn_flow_jobs
       .pick_job_i      (lookup_pick_req),
       .pick_sent_o     (lookup_pick_sent),
       .direct_valid_i  (fresh_valid_i),
-      .direct_entry_i  (fresh_i.entry),
+      .direct_entry_i  (entry_index(fresh_i.entry)),
       .direct_job_i    (sf_direct_req),
       .direct_blocked_o(sf_direct_blocked),
       .busy_o          (lookup_busy),
@@ -319,7 +328,7 @@ module rhn_flow_jobs
     update_pick_allocate = realloc_pend_i[update_pick_entry];
     update_pick_req = '{
         op: SfUpdate,
-        entry: update_pick_entry,
+        entry: entry_id_t'(update_pick_entry),
         line: table_i[update_pick_entry].line,
         allocate: 1'b0,
         requester: table_i[update_pick_entry].src_id[ClusterIdWidth-1:0],
@@ -338,6 +347,7 @@ module rhn_flow_jobs
   end
 
   rhn_flow_queue #(
+      .NumEntries(NumEntries),
       .T(sf_req_t)
   ) u_update_queue (
       .clk_i           (clk_i),
@@ -374,6 +384,7 @@ module rhn_flow_jobs
   );
 
   rhn_flow_queue #(
+      .NumEntries(NumEntries),
       .T(snp_job_t)
   ) u_snp_queue (
       .clk_i           (clk_i),
@@ -406,6 +417,7 @@ module rhn_flow_jobs
   );
 
   rhn_flow_queue #(
+      .NumEntries(NumEntries),
       .T(mem_read_job_t)
   ) u_mrd_queue (
       .clk_i           (clk_i),
@@ -428,12 +440,13 @@ module rhn_flow_jobs
 
   // memory writes
   assign mwr_pick_job = '{
-          entry: mwr_pick_entry,
+          entry: entry_id_t'(mwr_pick_entry),
           line: table_i[mwr_pick_entry].line,
           partial: write_partial_i[mwr_pick_entry]
       };
 
   rhn_flow_queue #(
+      .NumEntries(NumEntries),
       .T(mem_write_job_t)
   ) u_mwr_queue (
       .clk_i           (clk_i),
@@ -481,6 +494,7 @@ module rhn_flow_jobs
   end
 
   rhn_flow_queue #(
+      .NumEntries(NumEntries),
       .T(rsp_flit_t)
   ) u_rsp_queue (
       .clk_i           (clk_i),
@@ -513,7 +527,7 @@ module rhn_flow_jobs
   // TXDAT jobs
   always_comb begin
     txd_pick_job = '{
-        entry: txd_pick_entry,
+        entry: entry_id_t'(txd_pick_entry),
         tgt_id: table_i[txd_pick_entry].src_id,
         txn_id: table_i[txd_pick_entry].txn_id,
         opcode: txd_sep_i[txd_pick_entry] ? DatDataSepResp : DatCompData,
@@ -525,6 +539,7 @@ module rhn_flow_jobs
   end
 
   rhn_flow_queue #(
+      .NumEntries(NumEntries),
       .T(dbuf_tx_job_t)
   ) u_txd_queue (
       .clk_i           (clk_i),
@@ -550,22 +565,24 @@ module rhn_flow_jobs
 
   assign fresh_sent_o = fresh_valid_i && !sf_direct_blocked;
   assign busy_o = lookup_busy | update_busy | snp_busy | mrd_busy | mwr_busy | rsp_busy | txd_busy;
-  assign snp_accept_hot_o = hot(snp_job_valid_o && snp_job_ready_i, snp_job_o.entry);
+  assign snp_accept_hot_o = hot(snp_job_valid_o && snp_job_ready_i, entry_index(snp_job_o.entry));
 
   // checks
-  `RHN_ASSERT(SfLookupLive,
-              sf_lookup_valid_o |-> live_i[sf_lookup_o.entry] && head_i[sf_lookup_o.entry])
-  `RHN_ASSERT(SfUpdateLive,
-              sf_update_valid_o |-> live_i[sf_update_o.entry] && head_i[sf_update_o.entry])
+  `RHN_ASSERT(SfLookupLive, sf_lookup_valid_o |-> live_i[entry_index(sf_lookup_o.entry
+                            )] && head_i[entry_index(sf_lookup_o.entry)])
+  `RHN_ASSERT(SfUpdateLive, sf_update_valid_o |-> live_i[entry_index(sf_update_o.entry
+                            )] && head_i[entry_index(sf_update_o.entry)])
   `RHN_ASSERT(SfLookupOp, sf_lookup_valid_o |-> sf_lookup_o.op == SfLookup)
   `RHN_ASSERT(SfUpdateOp, sf_update_valid_o |-> sf_update_o.op != SfLookup)
   `RHN_ASSERT(OneFilterRequest, (lookup_busy & update_busy) == '0)
-  `RHN_ASSERT(SnpJobLive, snp_job_valid_o |-> live_i[snp_job_o.entry] && head_i[snp_job_o.entry])
-  `RHN_ASSERT(MemReadLive,
-              mem_read_valid_o |-> live_i[mem_read_o.entry] && head_i[mem_read_o.entry])
-  `RHN_ASSERT(MemWriteLive,
-              mem_write_valid_o |-> live_i[mem_write_o.entry] && head_i[mem_write_o.entry])
-  `RHN_ASSERT(TxJobLive, tx_job_valid_o |-> live_i[tx_job_o.entry] && head_i[tx_job_o.entry])
+  `RHN_ASSERT(SnpJobLive, snp_job_valid_o |-> live_i[entry_index(snp_job_o.entry
+                          )] && head_i[entry_index(snp_job_o.entry)])
+  `RHN_ASSERT(MemReadLive, mem_read_valid_o |-> live_i[entry_index(mem_read_o.entry
+                           )] && head_i[entry_index(mem_read_o.entry)])
+  `RHN_ASSERT(MemWriteLive, mem_write_valid_o |-> live_i[entry_index(mem_write_o.entry
+                            )] && head_i[entry_index(mem_write_o.entry)])
+  `RHN_ASSERT(TxJobLive, tx_job_valid_o |-> live_i[entry_index(tx_job_o.entry
+                         )] && head_i[entry_index(tx_job_o.entry)])
   `RHN_ASSERT(RspLive, rsp_valid_o |-> (rsp_busy & live_i & head_i) != '0)
   `RHN_ASSERT(NoHomeDirty, tx_job_valid_o |-> !tx_job_o.resp.pass_dirty)
   `RHN_COVER(DirectLookup, fresh_sent_o)

@@ -3,7 +3,11 @@
 module rhn_flow_queue
   import rhn_pkg::*;
 #(
-    parameter type T = logic
+    parameter int unsigned NumEntries = 64,
+    parameter type T = logic,
+    localparam int unsigned EntryIndexWidth = $clog2(NumEntries),
+    localparam type entry_index_t = logic [EntryIndexWidth-1:0],
+    localparam type entry_vector_t = logic [NumEntries-1:0]
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset synchronously
@@ -12,21 +16,21 @@ module rhn_flow_queue
     // verilator lint_on SYNCASYNCNET
 
     // pending jobs, one bit per entry
-    input entry_mask_t req_i,
+    input entry_vector_t req_i,
 
     // registered pick, its job built by the caller
-    output entry_id_t pick_entry_o,
-    input  T          pick_job_i,
-    output logic      pick_sent_o,
+    output entry_index_t pick_entry_o,
+    input  T             pick_job_i,
+    output logic         pick_sent_o,
 
     // job that bypasses the pick register
-    input  logic      direct_valid_i,
-    input  entry_id_t direct_entry_i,
-    input  T          direct_job_i,
-    output logic      direct_blocked_o,
+    input  logic         direct_valid_i,
+    input  entry_index_t direct_entry_i,
+    input  T             direct_job_i,
+    output logic         direct_blocked_o,
 
     // entries held by this queue
-    output entry_mask_t busy_o,
+    output entry_vector_t busy_o,
 
     // port
     output logic valid_o,
@@ -34,18 +38,18 @@ module rhn_flow_queue
     input  logic ready_i
 );
 
-  logic        pick_valid_q;
-  entry_id_t   pick_entry_q;
-  logic        hold_valid_q;
-  entry_id_t   hold_entry_q;
-  T            hold_job_q;
-  logic        direct_sent;
-  logic        load;
-  entry_mask_t candidates;
-  entry_mask_t grant;
-  entry_id_t   grant_entry;
-  logic        grant_valid;
-  entry_id_t   sent_entry;
+  logic          pick_valid_q;
+  entry_index_t  pick_entry_q;
+  logic          hold_valid_q;
+  entry_index_t  hold_entry_q;
+  T              hold_job_q;
+  logic          direct_sent;
+  logic          load;
+  entry_vector_t candidates;
+  entry_vector_t grant;
+  entry_index_t  grant_entry;
+  logic          grant_valid;
+  entry_index_t  sent_entry;
 
   // A job that was shown and refused stays in the hold register until taken, so the port
   // keeps its payload while a new pick or a decision arrives behind it.
@@ -85,7 +89,7 @@ module rhn_flow_queue
   assign load = !pick_valid_q || pick_sent_o;
 
   rhn_rr_arbiter #(
-      .N(MaxEntries)
+      .N(NumEntries)
   ) u_pick (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
