@@ -109,9 +109,12 @@ module rhn_flow
     dir_state_t     update_state;
   } plan_t;
 
+  // entry IDs stay below NumEntries, so the bits above the index are dropped
+  // verilator lint_off UNUSEDSIGNAL
   function automatic entry_index_t entry_index(entry_id_t entry);
     return entry_index_t'(entry);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic in_range(entry_id_t entry);
     return 32'(entry) < NumEntries;

@@ -83,9 +83,12 @@ module rhn_flow_events
   logic         spill_valid_q;
   err_event_t   spill_q;
 
+  // entry IDs stay below NumEntries, so the bits above the index are dropped
+  // verilator lint_off UNUSEDSIGNAL
   function automatic entry_index_t entry_index(entry_id_t entry);
     return entry_index_t'(entry);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic entry_vector_t hot(logic valid, entry_id_t entry);
     entry_vector_t mask = '0;

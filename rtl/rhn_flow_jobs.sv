@@ -117,9 +117,12 @@ module rhn_flow_jobs
     return (want & ~last) != '0 ? want & ~last : want;
   endfunction
 
+  // entry IDs stay below NumEntries, so the bits above the index are dropped
+  // verilator lint_off UNUSEDSIGNAL
   function automatic entry_index_t entry_index(entry_id_t entry);
     return entry_index_t'(entry);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic entry_vector_t hot(logic valid, entry_index_t entry);
     entry_vector_t mask = '0;
