@@ -33,7 +33,7 @@ Structure
    * - ``rhn_flow_jobs``
      - The first-job register of a decision, job payloads and the seven queues.
    * - ``rhn_flow_queue``
-     - One queue: round-robin pick over 64 entries, pick register, direct
+     - One queue: round-robin pick over the entries, pick register, direct
        input and hold register.
    * - ``rhn_flow_retire``
      - Round-robin retirement pick and the registered ``retire_valid_o``.
@@ -44,6 +44,15 @@ Structure
 Entry state
 -----------
 
+Every per-entry table, vector and arbiter of the unit is sized by
+``NumEntries``, which may take any value from 2 to 64, so a build at reduced
+size carries no unused entries. Entry IDs keep the package width
+(``entry_id_t``) on every port, and the unit indexes its tables with the low
+``$clog2(NumEntries)`` bits of an ID. An ID at or above ``NumEntries`` never
+arrives, because ``rhn_ingress`` allocates only below ``NumEntries`` and drops
+responses and data whose TxnID is out of range. ``head_i`` keeps its 64 bits,
+and those at and above ``NumEntries`` are zero and used only by the checks.
+
 The request table holds the ``alloc_t`` of every entry. The plan holds the
 granted state, the ordered-read bit, the snoop opcode and targets, the memory
 read kind, the completion opcode and state, the way and directory state seen
@@ -52,7 +61,7 @@ response after the memory write, discard) and the directory update. It is
 written at allocation, at the decision and at the snoop outcome, and the way
 again when a delayed allocation completes.
 
-Every other part of the engine is a 64-bit vector with one bit per entry.
+Every other part of the engine is a vector with one bit per entry.
 
 .. list-table:: Pending jobs
    :header-rows: 1
@@ -139,13 +148,13 @@ cycle ``alloc_valid_i`` is high).
        register.
 
 All later jobs go through the queues. A queue takes the eligible entries
-(pending, head and live), picks one with a 64-way round-robin arbiter and
-registers the index. The payload is built from the table in the next cycle.
-Once a job has been shown on its port and refused, it stays in a hold register
-until it is taken, so the payload never changes under a stall. A direct job
-(the cycle-2 lookup, the cycle-7 snoop or read) has priority over the pick
-register. A direct job that finds the hold register full sets the entry's
-pending bit instead. The pending bit of a picked job is cleared when the job is
+(pending, head and live), picks one with a round-robin arbiter over all
+entries and registers the index. The payload is built from the table in the
+next cycle. Once a job has been shown on its port and refused, it stays in a
+hold register until it is taken, so the payload never changes under a stall.
+A direct job (the cycle-2 lookup, the cycle-7 snoop or read) has priority over
+the pick register. A direct job that finds the hold register full sets the
+entry's pending bit instead. The pending bit of a picked job is cleared when the job is
 shown, and an entry in the pick or hold register is excluded from the pick.
 The job latency through a queue is therefore two cycles.
 
@@ -160,10 +169,11 @@ take part in the pick of a filter queue only when no other entry waits for
 it. A domain exit can otherwise fill both ports with walker BIs and lengthen
 the lives of the other requesters' entries.
 
-No 64-way arbitration or index decode sits behind a RAM read or a CAM compare.
-The decision stage follows ``sf_res_i``, which ``rhn_sf`` registers, and the
-outcome stage follows ``snp_done_i``, which ``rhn_snoop`` registers. Each reads
-one entry of the table through a 64-to-1 multiplexer and ends in a register.
+No arbitration over the entries or index decode sits behind a RAM read or a
+CAM compare. The decision stage follows ``sf_res_i``, which ``rhn_sf``
+registers, and the outcome stage follows ``snp_done_i``, which ``rhn_snoop``
+registers. Each reads one entry of the table through a multiplexer over all
+entries and ends in a register.
 
 TXRSP lane 0 carries both ReadReceipt and completions. When both are pending
 for one entry, the ReadReceipt is picked first, which gives the order the
@@ -213,7 +223,7 @@ Retirement
 
 An entry is ready to retire when it is live and head, it was not allocated in
 the previous cycle, and none of its pending, waiting or trigger bits is set,
-and it is not held by any queue. The ready vector goes to a 64-way round-robin
+and it is not held by any queue. The ready vector goes to a round-robin
 arbiter. The winner's live bit is cleared at once, and ``retire_valid_o`` is
 driven from a register in the next cycle, one retirement a cycle. Data for a
 DBID that the entry gave is always awaited, including data that is dropped,
@@ -256,8 +266,10 @@ Assertions
 The unit checks handshake stability on every valid and ready output, at most
 one retirement a cycle and only of a live head entry, that every job is for a
 live entry that is head of its line, at most one outstanding snoop job per
-entry, that every inbound event matches a waiting bit, and that data the home
-sends never carries PassDirty.
+entry, that every inbound event matches a waiting bit, that every entry ID on
+an input (allocation, filter result and done, response, data, snoop result,
+memory events, TXDAT done) is below ``NumEntries`` and no bit of ``head_i`` at
+or above it is set, and that data the home sends never carries PassDirty.
 
 The decision and outcome stages check every plan they make against the rules
 of the Transactions chapter. They take a valid input for this purpose
@@ -320,3 +332,7 @@ of ``rhn_flow_decide``, ``rhn_flow_outcome`` and ``rhn_flow_engine`` is met at
 least once. The MakeInvalid check has seen only outcomes without snoop data,
 because no test lets a MakeInvalid meet a writeback, which is the one case in
 which a snoopee answers it with data.
+
+The top-level testbenches run at 64 entries only. At other sizes the unit alone
+was linted with Verilator ``-Wall`` and slang with ``NumEntries`` set to 2,
+16, 32, 48 and 64.
