@@ -6,6 +6,8 @@ JOBS ?= 2
 # reduced sizes for layout, stated in the README
 PNR_NUM_ENTRIES ?= 32
 PNR_NUM_SETS ?= 256
+# the flow engines grow by about 2,200 cells an entry, so they are laid out at 16
+PNR_FLOW_ENTRIES ?= 16
 # Units that are the same modules with the same parameters in both tops are laid out under
 # VARIANT=dmt only. A filter bank stands for the four banks of rhn_sf.
 PNR_SHARED_UNITS := hazard ingress snoop dbuf sf_bank
@@ -44,8 +46,10 @@ UNIT ?= $(PNR_UNITS)
 
 pnr: flow-check
 	@failed=""; for unit in $(UNIT); do \
-	  echo "pnr $$unit"; \
-	  $(ORFS) WORK_HOME=$(PNR_WORK)_$$unit RHN_UNIT=$$unit RHN_NUM_ENTRIES=$(PNR_NUM_ENTRIES) \
+	  entries=$(PNR_NUM_ENTRIES); \
+	  if [ "$$unit" = flow ]; then entries=$(PNR_FLOW_ENTRIES); fi; \
+	  echo "pnr $$unit, $$entries entries"; \
+	  $(ORFS) WORK_HOME=$(PNR_WORK)_$$unit RHN_UNIT=$$unit RHN_NUM_ENTRIES=$$entries \
 	    RHN_NUM_SETS=$(PNR_NUM_SETS) finish && \
 	  python3 $(SYN_DIR)/check_pnr.py --work $(PNR_WORK)_$$unit --design rhn_$(VARIANT)_$$unit || \
 	    failed="$$failed $$unit"; \
