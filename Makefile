@@ -48,10 +48,11 @@ elab:
 unit:
 	@$(MAKE) --no-print-directory -f dv/unit/$(UNIT)/unit.mk BUILD=$(BUILD)/unit/$(UNIT) SEED=$(SEED) JOBS=$(JOBS) run
 
+# A named TEST is a top-level test, so the unit testbenches run only with TEST=all.
 test:
-	@set -e; for unit in $(UNITS); do \
-	  $(MAKE) --no-print-directory unit UNIT=$$unit SEED=$(SEED); \
-	done
+	@set -e; if [ "$(TEST)" = all ]; then for unit in $(UNITS); do \
+	  $(MAKE) --no-print-directory unit UNIT=$$unit SEED=$(SEED) TEST=all; \
+	done; fi
 	@$(MAKE) --no-print-directory top VARIANT=$(VARIANT) TEST=$(TEST) SEED=$(SEED)
 
 top:
