@@ -822,7 +822,8 @@ package rhn_tb_pkg;
           flit.data_id = beat_id_t'(beat);
           flit.be = mask[32*beat+:32];
           flit.data = value[256*beat+:256];
-          env.send_dat(flit);
+          if (env.hold_snoop_data) env.held_snoop_dat.push_back(flit);
+          else env.send_dat(flit);
         end
       end else begin
         rsp_flit_t flit = '0;
@@ -1195,6 +1196,8 @@ package rhn_tb_pkg;
     bit snoop_error_both_beats;
     bit hold_snoop_responses;
     rsp_flit_t held_snoop_rsp[$];
+    bit hold_snoop_data;
+    dat_flit_t held_snoop_dat[$];
     int direct_extra_delay;
     int next_choice;
     longint lines[$];

@@ -1459,6 +1459,7 @@ endtask
 
 `include "rhn_tb_tests_review.svh"
 `include "rhn_tb_tests_mutants.svh"
+`include "rhn_tb_tests_cover.svh"
 
 task automatic run_test();
   case (test_name)
@@ -1522,6 +1523,11 @@ task automatic run_test();
     "mem_order_waiters": test_mem_order_waiters();
     "alloc_same_way_back_to_back": test_alloc_same_way_back_to_back();
     "register_reset_values": test_register_reset_values();
+    "errors_flow_same_cycle": test_errors_flow_same_cycle();
+    "snoop_errors_back_to_back": test_snoop_errors_back_to_back();
+    "make_invalid_writeback_crossing": test_make_invalid_writeback_crossing();
+    "mem_order_two_waiters": test_mem_order_two_waiters();
+    "error_request_in_chain": test_error_request_in_chain();
     default: begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
