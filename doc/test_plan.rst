@@ -34,7 +34,8 @@ for every channel and behavioural models of everything outside the slice.
        requester rules of Transactions. Each snoop is answered from the state
        at its arrival. In the random tests the answer is drawn from every
        legal response of the snoopee table, otherwise it is the response
-       marked with an asterisk.
+       marked with an asterisk. A test can hold the snoop responses and
+       snoop data and release them in the cycles it chooses.
    * - I/O requesters 16 to 19
      - Non-caching requesters with ordered and unordered reads, WriteUnique,
        WriteNoSnp and cache maintenance. An ordered read waits for the
@@ -480,6 +481,41 @@ Tests
        and ReadShared, with DMT on and off. The reads must wait for the
        write and return the latest data.
      - several accesses waiting on one line
+   * - errors_flow_same_cycle
+     - An unexpected response (a snoop response from a cluster that was not
+       snooped, or a CompAck to a ReadNoSnp without ``exp_comp_ack``) and
+       unexpected write data for one live read entry, six times, with the
+       data a cycle before, in the same cycle as or a cycle after the
+       response. OVERFLOW must be set each time. When the two arrive in
+       different cycles the log must hold the earlier one, and when they
+       arrive together it must hold one of the two whole.
+     - two errors from the flow engines in one cycle
+   * - snoop_errors_back_to_back
+     - A ReadUnique with DCT off of a line held in SD with four clean
+       sharers. The four snoop responses are released in consecutive cycles
+       and the two beats of the holder's data in the second and third of
+       them, every flit with RespErr, twice. The log must hold the first
+       response with OVERFLOW set, and the requester's data must carry DERR.
+     - snoop error dropped after two in one cycle
+   * - make_invalid_writeback_crossing
+     - A MakeInvalid whose SnpMakeInvalid meets the holder's WriteBackFull or
+       WriteBackPtl, with DMT on and off. No memory write may follow, memory
+       must keep its value, and a later read must return it.
+     - dirty snoop data discarded
+   * - mem_order_two_waiters
+     - A write held 1,500 cycles at memory, followed on its line by a
+       transaction that needs a home read and a merged write (a data snoop or
+       a failed forward answered with partial data from the writeback
+       buffer), or by a WriteUniquePtl over dirty snoop data and a read.
+       Then four WriteNoSnpFull to one line with the first held, after which
+       memory must hold the last. The later accesses must wait for the held
+       write.
+     - several accesses to one line at the memory port
+   * - error_request_in_chain
+     - An allocating read from an I/O requester between two reads of one
+       line, the first of them slowed by 600 cycles of memory latency. Its
+       error completion must wait for the read ahead of it.
+     - erroneous request waiting in a line chain
 
 Coverage
 --------
