@@ -21,10 +21,10 @@ Missed targets
        ReadReceipt. Two attempts were made: the figure was 0.430 to 0.433 with 16 memory write slots and rose to
        0.446 with 32. The dmt variant meets the target.
    * - Cover points
-     - ``make coverage`` meets 90% of lines and branches over both variants, but the cover points listed in
-       ``dv/cov/known_miss.txt`` are not hit, each for the reason given there (two flow errors in one cycle, a
-       tail retiring inside a hazard chain, two waiters in the memory ordering table, a dropped snoop response
-       with an error, and MakeInvalid discarding dirty snoop data).
+     - ``make coverage`` meets 90% of lines and branches over both variants, but the two cover points listed in
+       ``dv/cov/known_miss.txt`` are not hit, each for the reason given there (a tail retiring inside a hazard
+       chain, and two waiters in the memory ordering table). Neither is reached through the ports under the
+       ordering and retirement rules of the specification with the testbench's memory models.
    * - Layout
      - ``make pnr`` lays out one unit at a time at 32 entries and 256 filter sets, because no reduced size
        brings the whole block near 40,000 cells. Only ``rhn_hazard`` is in the default unit list, and its layout

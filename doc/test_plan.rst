@@ -556,9 +556,9 @@ assertion fires.
 Results
 ~~~~~~~
 
-``make coverage JOBS=4``, run by continuous integration on seed 1 with the
-random tests on seeds 1 to 3, ran 124 runs of both variants, all of them
-passing or listed as known failures, and met the target.
+``make coverage JOBS=4`` on seed 1, with the random tests on seeds 1 to 3,
+ran 134 runs of both variants, all of them passing or listed as known
+failures (the two axi throughput tests), and met the target.
 
 .. list-table::
    :header-rows: 1
@@ -577,11 +577,11 @@ passing or listed as known failures, and met the target.
      - 136/136 (100.0%)
      - 68/68 (100.0%)
    * - flow
-     - 335/348 (96.3%)
-     - 160/162 (98.8%)
+     - 342/347 (98.6%)
+     - 159/160 (99.4%)
    * - snoop
-     - 51/56 (91.1%)
-     - 46/50 (92.0%)
+     - 56/56 (100.0%)
+     - 48/50 (96.0%)
    * - dbuf
      - 22/22 (100.0%)
      - 32/32 (100.0%)
@@ -590,7 +590,7 @@ passing or listed as known failures, and met the target.
      - 199/200 (99.5%)
    * - cfg
      - 107/113 (94.7%)
-     - 94/100 (94.0%)
+     - 95/100 (95.0%)
    * - top
      - 2/2 (100.0%)
      - 4/4 (100.0%)
@@ -598,21 +598,30 @@ passing or listed as known failures, and met the target.
      - 47/47 (100.0%)
      - 42/42 (100.0%)
    * - overall
-     - 986/1018 (96.9%)
-     - 732/748 (97.9%)
+     - 998/1017 (98.1%)
+     - 734/746 (98.4%)
 
-Of the 77 cover points, 72 were hit. These were not, and each is listed with
-its reason in ``dv/cov/known_miss.txt``: ``TwoErrors`` (rhn_flow_events),
-``DirtyDataDiscarded`` (rhn_flow_outcome), ``TailRetiresInChain``
-(rhn_hazard), ``ChainOfTwoWaiters`` (rhn_mem_order) and ``ErrorDropped``
-(rhn_snoop).
+Of the 77 cover points, 75 were hit. ``TwoErrors``, ``DirtyDataDiscarded``
+and ``ErrorDropped`` are hit only by errors_flow_same_cycle,
+make_invalid_writeback_crossing and snoop_errors_back_to_back. Two were not
+hit, and each is listed with its reason in ``dv/cov/known_miss.txt``:
+
+- ``TailRetiresInChain`` (rhn_hazard). An entry retires only after it has
+  been head of its line (see Ordering and Retirement in the specification),
+  and that holds for erroneous requests and for victim and walker BIs as
+  well, so a tail that is not head cannot retire at the ports.
+- ``ChainOfTwoWaiters`` (rhn_mem_order). A held access keeps its entry live,
+  and only the head of a line issues accesses, so a third access needs the
+  head to have two in the table at once. mem_order_two_waiters tries the
+  transactions that read and write one line behind a held write without
+  reaching it.
 
 Run time
 ~~~~~~~~
 
 Nearly all of the time of ``make coverage`` goes to the two instrumented
 builds, which run side by side and each end in one single-threaded C++
-compile of the testbench module of about 20 minutes. The 124 runs took 32
+compile of the testbench module of about 20 minutes. The 134 runs took 44
 seconds with JOBS=4. In continuous integration the target runs beside
 ``make mutants`` and ``make formal``, after ``make test`` of both variants,
 and the whole of ``.ci/run`` took 45 minutes on the eight-core project
