@@ -602,9 +602,10 @@ failures (the two axi throughput tests), and met the target.
      - 734/746 (98.4%)
 
 Of the 77 cover points, 75 were hit. ``TwoErrors``, ``DirtyDataDiscarded``
-and ``ErrorDropped`` are hit only by errors_flow_same_cycle,
-make_invalid_writeback_crossing and snoop_errors_back_to_back. Two were not
-hit, and each is listed with its reason in ``dv/cov/known_miss.txt``:
+and ``ErrorDropped`` are each hit by one test only, errors_flow_same_cycle,
+make_invalid_writeback_crossing and snoop_errors_back_to_back in that order.
+Two were not hit, and each is listed with its reason in
+``dv/cov/known_miss.txt``:
 
 - ``TailRetiresInChain`` (rhn_hazard). An entry retires only after it has
   been head of its line (see Ordering and Retirement in the specification),
