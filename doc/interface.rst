@@ -2531,7 +2531,10 @@ A later error, or a second error in the same cycle, leaves the recorded details
 unchanged and sets the overflow bit. Each flit is checked on its own, so a data
 message with an error on both beats sets the overflow bit. Of errors reported in the same cycle, the
 one from the request path (``rhn_ingress``) is recorded, then in turn that of
-the flow engines, the snoop unit and the memory port. An error that arrives in
+the flow engines, the snoop unit and the memory port. An unexpected response
+and an unexpected data flit for one transaction in the same cycle may be
+reported by different units, depending on what the entry waits for, so either
+of them can be recorded. An error that arrives in
 the cycle of a clear is recorded as the first error after it. The registers
 are ``RHN_ERR_STATUS`` and ``RHN_ERR_INFO``.
 
