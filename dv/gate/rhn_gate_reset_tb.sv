@@ -124,7 +124,12 @@ module rhn_gate_reset_tb;
     .m_axi_rready_o (rready)
   );
 
-  wire [5:0] memory_control = {awvalid, wvalid, wlast, bready, arvalid, rready};
+  wire [4:0] memory_control = {awvalid, wvalid, bready, arvalid, rready};
+
+  // wlast and the burst fields are checked only beside their valid, as AXI leaves them free otherwise
+  wire [26:0] memory_qualifiers = {
+    awvalid ? {awlen, awsize, awburst} : 13'd0, arvalid ? {arlen, arsize, arburst} : 13'd0, wvalid ? wlast : 1'b0
+  };
 `else
   logic sn_link_up_out;
   logic sn_txreq_valid;
@@ -184,14 +189,22 @@ module rhn_gate_reset_tb;
   );
 
   wire [4:0] memory_control = {sn_link_up_out, sn_txreq_valid, sn_txdat_valid, sn_rxrsp_crd, sn_rxdat_crd};
+  wire memory_qualifiers = 1'b0;
 `endif
 
-  wire [11:0] link_control = {
+  wire [10:0] link_control = {
     pready, pslverr, irq, rn_link_up_out, rxreq_crd, rxrsp_crd, rxdat_crd, txsnp_valid, txrsp_valid, txdat_valid
+  };
+
+  // no valid, credit, ready or link-up while in reset
+  wire [8:0] link_active = {
+    pready, rn_link_up_out, rxreq_crd, rxrsp_crd, rxdat_crd, txsnp_valid, txrsp_valid, txdat_valid
   };
 
   // reset from X, then links up and one register read
   int unsigned unknown_cycles = 0;
+  int unsigned active_cycles = 0;
+  bit read_done = 1'b0;
 
   initial begin
     repeat (ResetCycles) @(posedge clk);
@@ -206,6 +219,8 @@ module rhn_gate_reset_tb;
       @(posedge clk);
       #0.5;
     end
+    if ($isunknown(prdata)) $display("gate: register read returned %h", prdata);
+    else read_done = 1'b1;
     @(posedge clk);
     #0.5 psel = 1'b0;
     penable = 1'b0;
@@ -216,19 +231,28 @@ module rhn_gate_reset_tb;
     repeat (2) @(posedge clk);
     for (int unsigned cycle = 0; cycle < CheckCycles; cycle++) begin
       @(negedge clk);
-      if ($isunknown({link_control, memory_control})) begin
+      // Icarus can report a wide concatenation as unknown when no bit is, so each group is tested alone
+      if ($isunknown(link_control) || $isunknown(memory_control) || $isunknown(memory_qualifiers)) begin
         unknown_cycles++;
         if (unknown_cycles <= 5) begin
-          $display("gate: cycle %0d unknown control output link %b memory %b", cycle, link_control,
+          $display("gate: cycle %0d unknown control output link %b memory %b %b", cycle, link_control,
+                   memory_control, memory_qualifiers);
+        end
+      end
+      if (!rst_n && {link_active, memory_control} != '0) begin
+        active_cycles++;
+        if (active_cycles <= 5) begin
+          $display("gate: cycle %0d output active in reset link %b memory %b", cycle, link_active,
                    memory_control);
         end
       end
     end
-    if (unknown_cycles == 0) begin
+    if (!read_done) $display("gate: the register read did not complete with known data");
+    if (unknown_cycles == 0 && active_cycles == 0 && read_done) begin
       $display("GATE RESET PASSED: every control output known in %0d cycles", CheckCycles);
     end else begin
-      $display("GATE RESET FAILED: control outputs unknown in %0d of %0d cycles", unknown_cycles,
-               CheckCycles);
+      $display("GATE RESET FAILED: control outputs unknown in %0d and active in reset in %0d of %0d cycles",
+               unknown_cycles, active_cycles, CheckCycles);
     end
     $finish;
   end
