@@ -196,9 +196,9 @@ module rhn_gate_reset_tb;
     pready, pslverr, irq, rn_link_up_out, rxreq_crd, rxrsp_crd, rxdat_crd, txsnp_valid, txrsp_valid, txdat_valid
   };
 
-  // no valid, credit, ready or link-up while in reset
-  wire [8:0] link_active = {
-    pready, rn_link_up_out, rxreq_crd, rxrsp_crd, rxdat_crd, txsnp_valid, txrsp_valid, txdat_valid
+  // no valid, credit, ready, link-up or interrupt while in reset
+  wire [9:0] link_active = {
+    pready, irq, rn_link_up_out, rxreq_crd, rxrsp_crd, rxdat_crd, txsnp_valid, txrsp_valid, txdat_valid
   };
 
   // reset from X, then links up and one register read
