@@ -77,17 +77,20 @@ reset: netlist
 # One top-level test on the netlist at the layout sizes, with every flop started from a random value. Width
 # warnings stay on because a port of the wrong width would otherwise be padded or cut without notice. The
 # model is compiled without optimization, because gcc at -O2 takes hours on the flattened netlist and the test
-# runs for only about a thousand cycles.
+# runs for only about a thousand cycles. Verilator holds about 8 GB on the axi netlist, so it only writes the
+# model and exits before gcc starts.
 test: netlist
 	@mkdir -p $(BUILD)/obj
 	GATE_CELL_LIBS="$(CELL_LIBS)" GATE_MACRO_LIBS="$(MACRO_LIBS)" GATE_NETLIST=$(NETLIST) GATE_TOP=$(TOP) \
 	  GATE_OUT=$(BUILD)/$(TOP)_flat.v $(YOSYS) -q -l $(BUILD)/flatten.log -c dv/gate/flatten.tcl
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-PINNOTFOUND --x-assign unique \
+	$(VERILATOR) --main --exe --timing --assert -Wno-fatal -Wno-PINNOTFOUND --x-assign unique \
 	  --x-initial unique -CFLAGS -O0 -Irtl -Idv/tb --top-module rhn_tb \
 	  $(TB_DEFINES) -GNumEntries=$(NUM_ENTRIES) -GNumSets=$(NUM_SETS) -Mdir $(BUILD)/obj -o Vrhn_tb \
 	  rtl/rhn_pkg.sv $(MODELS) $(BUILD)/$(TOP)_flat.v $(TB_SOURCES) \
 	  dv/model/rhn_model.c dv/model/rhn_dpi.c > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }
 	@if grep -E "port connection '[^']+' expects" $(BUILD)/build.log; then echo "gate: port width mismatch"; exit 1; fi
+	$(MAKE) --no-print-directory -C $(BUILD)/obj -f Vrhn_tb.mk -j $(JOBS) Vrhn_tb > $(BUILD)/compile.log 2>&1 || \
+	  { tail -30 $(BUILD)/compile.log; exit 1; }
 	timeout $(TEST_TIMEOUT) $(BUILD)/obj/Vrhn_tb +TEST=$(TEST) +SEED=$(SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(SEED) > $(BUILD)/$(TEST).$(SEED).log 2>&1 || true
 	@grep -q "^TEST $(TEST) SEED $(SEED) PASSED" $(BUILD)/$(TEST).$(SEED).log || \
