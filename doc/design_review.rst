@@ -81,8 +81,8 @@ Each test or run is followed by its status.
      - ``rhn_sf`` unit test of the clear (passes), ``reset`` with an APB
        read and an RXREQ flit in the first cycle after reset (passes),
        ``reset_mid_traffic`` (passes), gate-level reset check from X in
-       Icarus, ``make gate VARIANT=dmt`` at 32 entries and 256 sets
-       (passes on a netlist of an earlier RTL revision, see Known issues)
+       Icarus, ``make gate`` at 32 entries and 256 sets on both variants
+       (passes)
    * - R6
      - With a retry FIFO of requests, a requester with two retried requests
        gets its second grant before another retried requester gets its

@@ -76,6 +76,7 @@ independent targets run side by side with their own build folders.
 | make synth-units VARIANT=dmt | the same with every unit kept, for the cell count per unit |
 | make pnr VARIANT=dmt [UNIT=name] | layout of each unit at reduced sizes, checked by syn/check_pnr.py |
 | make gate VARIANT=dmt | the synthesized netlist at the layout sizes: reset from X in Icarus and one test |
+| make gate VARIANT=axi | the same for the axi variant |
 
 ## Results
 
@@ -97,7 +98,8 @@ named; every other test of `make test` runs on seed 1 and the random tests on se
 | line and branch coverage over both variants | 90% each | 96.9% lines, 97.9% branches, 72 of 77 cover points (5 listed with reasons) | | make coverage |
 | full-size synthesis, slow corner before placement, on an earlier RTL revision | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=... |
 | layout of rhn_hazard alone, 32 entries | every net routed, no DRC violation, no negative slack at WC and BC | 10,696 cells, 0 unrouted nets, 0 DRC violations, setup +992 ps (WC), hold +21.3 ps (BC) | | make pnr VARIANT=dmt UNIT=hazard |
-| gate level at 32 entries and 256 sets, on an earlier RTL revision | smoke test passes, control outputs known after reset from X | both pass | not run | make gate VARIANT=dmt |
+| gate level at 32 entries and 256 sets, reset from X in Icarus | control outputs known after reset | passes, 347,614 cells | passes, 333,986 cells | make gate VARIANT=... |
+| gate level at 32 entries and 256 sets, smoke test in Verilator | passes | not run on this RTL | not run | make gate VARIANT=... |
 | rumur message protocol model | no error | 2,632,375 states | | make model |
 | rumur filter pipeline model, one and two request ports | no error | 394,608 and 462,151 states | | make model |
 
@@ -135,11 +137,16 @@ other input. A run passes when every net is routed, the router reports no DRC vi
 slack is negative at the slow (WC) or fast (BC) corner. `syn/check_pnr.py` reads these figures from the flow's
 reports and fails on any of them, or on a report it cannot read.
 
-`make gate VARIANT=dmt` synthesizes the whole block at the same reduced sizes and checks the netlist twice. The
-smoke test of the top-level testbench runs in Verilator on the netlist flattened from the cells' Liberty
-functions, and Icarus starts the netlist from X with the ASAP7 cell models and the behavioral RAM models, holds
-reset for eight cycles, raises both links and reads one register, and requires every valid, credit, link-up,
-ready and interrupt output to be known from the second cycle of reset on.
+`make gate VARIANT=dmt` (or `VARIANT=axi`) synthesizes the whole block at the same reduced sizes and checks the
+netlist twice. Icarus starts the netlist from X with the ASAP7 cell models and the behavioral RAM models, holds
+reset for eight cycles, raises both links and reads one register. Every valid, credit, link-up, ready and
+interrupt output must be known from the second cycle of reset on and low while reset is asserted. The AXI
+wlast and burst fields must be known whenever their valid is asserted, and the register read must return known
+data. The smoke test of the top-level testbench then runs in Verilator on the netlist flattened from the cells'
+Liberty functions, with every flop started from a random value and the macros replaced by their behavioral
+models. A netlist, macro model, cell library or port width that is missing or does not match fails the check,
+as does a missing PASS line. `make -f dv/gate/gate.mk VARIANT=axi run` repeats both checks on a netlist that is
+already there.
 
 ## Known issues
 
