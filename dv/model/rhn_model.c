@@ -99,6 +99,7 @@ struct txn {
   txn_t *wnext; /* RetryAck window still open */
   uint64_t lane1_at_pop;
   int credit_cycles;
+  int credit_gap; /* lane 1 lacked a credit in a cycle of the window, so only the flit bound applies */
   int window_closed;
   txn_t *fnext; /* fairness still to be checked */
   int data_undefined;
@@ -1325,7 +1326,9 @@ void rhn_model_tick(uint64_t cycle, int lane1_credit) {
     next = t->wnext;
     if (!t->retried && !t->retired) {
       if (t->popped_at < cycle) t->credit_cycles += lane1_credit;
-      if (lane1_flits - t->lane1_at_pop <= RHN_RETRY_ACK_FLITS && t->credit_cycles < RHN_RETRY_ACK_CYCLES) {
+      if (!lane1_credit) t->credit_gap = 1;
+      if (lane1_flits - t->lane1_at_pop <= RHN_RETRY_ACK_FLITS &&
+          (t->credit_gap || t->credit_cycles < RHN_RETRY_ACK_CYCLES)) {
         *link = t;
         link = &t->wnext;
         window_tail = t;
@@ -1543,8 +1546,9 @@ static txn_t *find_for_line(line_t *ln, int entry, int what, int tgt, const char
     return t;
   }
   /* a snoop this soon after the head left the buffer cannot be its own */
+  /* a snoop to an exiting cluster may also come from a walker BI, which is tried further down */
   if (t && what == FIND_SNOOP && find_opcode == RHN_SNP_CLEAN_INVALID && is_cluster(tgt) && ln->dst[tgt] != DIR_I &&
-      (!t->popped_at || now < t->popped_at + 5) && lazy_victim_allowed(ln)) {
+      !((exit_walking >> tgt) & 1u) && (!t->popped_at || now < t->popped_at + 5) && lazy_victim_allowed(ln)) {
     if (t->activated && !undo_activation(t)) t = NULL;
     else if (!t->in_unactivated) unact_append(t);
     if (t) {

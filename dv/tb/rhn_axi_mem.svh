@@ -7,6 +7,9 @@
 
   typedef logic [AxiIdWidth-1:0] axi_id_t;
 
+  // W before AWREADY under random backpressure
+  bit axi_wdata_first;
+
   // what the slice drives
   typedef struct packed {
     axi_id_t awid;
@@ -62,8 +65,14 @@
     byte_mask_t mask;
     longint due;
     bit applied;
+    bit aw_taken;
     logic [1:0] resp;
   } axi_write_t;
+
+  typedef struct {
+    data_t data;
+    be_t strb;
+  } axi_beat_t;
 
   class rhn_axi_memory extends rhn_memory;
     axi_read_t reads[$];
@@ -83,6 +92,14 @@
     int r_valid_percent;
     int b_valid_percent;
     int interleave_percent;
+
+    // in the wdata_first mode W beats are taken once their AW is offered, before AWREADY; a beat waits here only
+    // until it is given to its write in AW order
+    bit wdata_first;
+    axi_beat_t w_beats[$];
+    int w_stream_beat;
+    longint early_beats;
+    rhn_random wready_rng;
 
     // injected errors: next read (on one beat) and next write, SLVERR or DECERR
     logic [1:0] read_error_resp;
@@ -108,6 +125,8 @@
       write_error_resp = AxiSlvErr;
       last_read_error_id = -1;
       last_write_error_id = -1;
+      // WREADY draws from a generator of its own in the wdata_first mode
+      wready_rng = new(int'(env.rng.state ^ (env.rng.state >> 32)) ^ 32'h6a09_e667);
       if (axi_backpressure) random_backpressure();
     endfunction
 
@@ -118,6 +137,7 @@
       r_valid_percent = env.rng.range(40, 100);
       b_valid_percent = env.rng.range(30, 100);
       interleave_percent = env.rng.range(0, 60);
+      wdata_first = axi_wdata_first;
     endfunction
 
     function bit read_outstanding(axi_id_t id);
@@ -133,6 +153,35 @@
     function int data_waiting();
       foreach (writes[i]) if (writes[i].beats < 2) return i;
       return -1;
+    endfunction
+
+    // beats that recorded write addresses still lack, less those already buffered
+    function int beats_needed();
+      int total = 0;
+      foreach (writes[i]) total += 2 - writes[i].beats;
+      return total - w_beats.size();
+    endfunction
+
+    // AXI4 has no write interleaving, so beats go to the oldest addresses in order
+    function void bind_write_data();
+      while (w_beats.size() > 0 && data_waiting() >= 0) begin
+        int index = data_waiting();
+        int beat = writes[index].beats;
+        axi_beat_t next = w_beats.pop_front();
+        writes[index].value[256*beat+:256] = next.data;
+        writes[index].mask[32*beat+:32] = next.strb;
+        writes[index].beats++;
+        rhn_dpi_sn_dat(1, env.sub_nid, env.home_nid, 128 + int'(writes[index].id), int'(SnDatWriteData), 0, beat,
+                       int'(next.strb), next.data);
+        if (writes[index].beats == 2) begin
+          writes[index].due = env.cycle + env.rng.range(latency_min, latency_max) + write_delay(writes[index].la);
+          if (fail_writes > 0) begin
+            fail_writes--;
+            writes[index].resp = write_error_resp;
+            last_write_error_id = int'(writes[index].id);
+          end
+        end
+      end
     endfunction
 
     function void check_burst(string channel, pa_t addr, logic [7:0] len, logic [2:0] size, logic [1:0] burst);
@@ -195,8 +244,9 @@
         moved = 1;
       end
 
-      // write address; its data is taken only after it
-      if (in.awvalid && out.awready) begin
+      // write address; in the wdata_first mode a write is recorded in the first cycle its AW is offered, so that
+      // the model hears of data taken before AWREADY with its write slot
+      if (in.awvalid && (wdata_first ? !(last_in.awvalid && !last_out.awready) : out.awready)) begin
         axi_write_t write;
         check_burst("AW", in.awaddr, in.awlen, in.awsize, in.awburst);
         if (int'(in.awid) >= AxiWriteSlots) env.fail($sformatf("AXI AWID %0d is no write slot", in.awid));
@@ -204,36 +254,34 @@
         write = '{default: '0};
         write.id = in.awid;
         write.la = longint'(in.awaddr >> 6);
+        write.aw_taken = out.awready;
         writes.push_back(write);
         rhn_dpi_sn_req(env.sub_nid, env.home_nid, 128 + int'(in.awid), int'(SnReqWriteNoSnpPtl), write.la, 0, 0, 0, 0,
                        0);
         moved = 1;
-      end
-
-      // write data
-      if (in.wvalid && out.wready) begin
-        int index = data_waiting();
-        if (index < 0) begin
-          env.fail("AXI W beat with no write address waiting for data");
-        end else begin
-          int beat = writes[index].beats;
-          if (in.wlast != (beat == 1)) env.fail($sformatf("AXI WLAST %0d on beat %0d", in.wlast, beat));
-          writes[index].value[256*beat+:256] = in.wdata;
-          writes[index].mask[32*beat+:32] = in.wstrb;
-          writes[index].beats++;
-          rhn_dpi_sn_dat(1, env.sub_nid, env.home_nid, 128 + int'(writes[index].id), int'(SnDatWriteData), 0, beat,
-                         int'(in.wstrb), in.wdata);
-          if (writes[index].beats == 2) begin
-            writes[index].due = env.cycle + env.rng.range(latency_min, latency_max) + write_delay(writes[index].la);
-            if (fail_writes > 0) begin
-              fail_writes--;
-              writes[index].resp = write_error_resp;
-              last_write_error_id = int'(writes[index].id);
-            end
+      end else if (in.awvalid && out.awready) begin
+        foreach (writes[i])
+          if (writes[i].id == in.awid && !writes[i].aw_taken) begin
+            writes[i].aw_taken = 1;
+            break;
           end
-        end
         moved = 1;
       end
+
+      // write data, ahead of AWREADY only in the wdata_first mode
+      if (in.wvalid && out.wready) begin
+        axi_beat_t beat;
+        beat.data = in.wdata;
+        beat.strb = in.wstrb;
+        if (in.wlast != (w_stream_beat == 1))
+          env.fail($sformatf("AXI WLAST %0d on beat %0d", in.wlast, w_stream_beat));
+        if (beats_needed() <= 0) env.fail("AXI W beat with no write address waiting for data");
+        else if (!writes[data_waiting()].aw_taken) early_beats++;
+        w_stream_beat ^= 1;
+        w_beats.push_back(beat);
+        moved = 1;
+      end
+      bind_write_data();
 
       // write response
       if (out.bvalid && in.bready) begin
@@ -277,13 +325,16 @@
       bit b_taken = out.bvalid && in.bready;
       out.arready = env.rng.chance(ar_ready_percent);
       out.awready = env.rng.chance(aw_ready_percent);
-      out.wready = data_waiting() >= 0 && env.rng.chance(w_ready_percent);
+      // the model names write data by write slot, so no beat is taken before its AW is offered
+      if (wdata_first) out.wready = beats_needed() > 0 && wready_rng.chance(w_ready_percent);
+      else out.wready = data_waiting() >= 0 && env.rng.chance(w_ready_percent);
 
       // a write takes effect when its response is first offered, in any order across IDs
       if (!out.bvalid || b_taken) begin
         int ready[$];
         out.bvalid = 0;
-        foreach (writes[i]) if (writes[i].beats == 2 && env.cycle >= writes[i].due) ready.push_back(i);
+        foreach (writes[i])
+          if (writes[i].beats == 2 && writes[i].aw_taken && env.cycle >= writes[i].due) ready.push_back(i);
         if (ready.size() > 0 && env.rng.chance(b_valid_percent)) begin
           int index = ready[env.rng.range(0, ready.size() - 1)];
           line_data_t value = read_line(writes[index].la);
@@ -319,6 +370,6 @@
     endfunction
 
     virtual function bit idle();
-      return reads.size() == 0 && writes.size() == 0;
+      return reads.size() == 0 && writes.size() == 0 && w_beats.size() == 0;
     endfunction
   endclass

@@ -310,7 +310,9 @@ module rhn_tb;
   int rx_credits[NumRxChannels];
   int send_percent;
   int rxreq_initial;
-  int lane1_held_before;
+  // lane 1 credits returned up to this cycle and the two before it, and lane 1 flits, since the link came up
+  longint lane1_credits_upto[3];
+  longint lane1_flits_upto;
   bit rn_up_q;
   bit sn_up_q;
 
@@ -503,10 +505,14 @@ module rhn_tb;
     rn_up = rn_link_up_out && rn_link_up_in;
     sn_up = sn_link_up_out && sn_link_up_in;
 
-    // the slice could use only the lane 1 credits it held before the last pulse
+    // lane 1 holds a credit when more credits came back up to two cycles ago than flits have left up to now
     if (running) begin
       sample_outputs();
-      rhn_dpi_tick(cycle, int'(lane1_held_before > 0));
+      lane1_credits_upto[2] = lane1_credits_upto[1];
+      lane1_credits_upto[1] = lane1_credits_upto[0];
+      if (rn_up && txrsp_crd[1]) lane1_credits_upto[0]++;
+      if (rn_up && txrsp_valid[1]) lane1_flits_upto++;
+      rhn_dpi_tick(cycle, int'(lane1_credits_upto[2] > lane1_flits_upto));
     end
 
     // link state changes discard credits on both sides
@@ -522,6 +528,8 @@ module rhn_tb;
         held[i] = 0;
         to_give[i] = 0;
       end
+      lane1_credits_upto = '{default: 0};
+      lane1_flits_upto = 0;
       rx_credits[ChReq] = 0;
       rx_credits[ChRxRsp] = 0;
       rx_credits[ChRxDat] = 0;
@@ -564,7 +572,6 @@ module rhn_tb;
     txdat_crd <= 1'b0;
     sn_txreq_crd <= 1'b0;
     sn_txdat_crd <= 1'b0;
-    lane1_held_before = held[ChRsp1];
     for (int i = 0; i < NumTxChannels; i++) begin
       automatic bit up = i >= ChSnReq ? sn_up : rn_up;
       if (up && to_give[i] > 0 && held[i] < depth[i] && env.rng.chance(credit_percent[i])) begin
@@ -916,6 +923,7 @@ module rhn_tb;
     if (!status[StatusIdle]) fail($sformatf("RHN_STATUS reports busy (0x%08h) after the traffic drained", status));
   endtask
 
+  `include "rhn_tb_tests_stress.svh"
   `include "rhn_tb_tests.svh"
 
   // reset and start
@@ -935,7 +943,8 @@ module rhn_tb;
                                           "reset_link_credits", "random_few_lines", "victim_insert_same_cycle",
                                           "saturation_small_filter", "reset_mid_traffic", "throughput_saturation",
                                           "config_toggle_under_traffic", "victim_burst",
-                                          "alloc_same_way_back_to_back"});
+                                          "alloc_same_way_back_to_back", "retry_lane1_backpressure",
+                                          "random_config", "axi_wdata_first"});
     rhn_dpi_init(int'(NumSets), int'(NumEntries), int'(HomeNodeId), int'(SliceId), int'(SubordinateNodeId),
                  int'(seed), exact_victims, trace_level, int'(AxiVariant));
     watchdog_limit = 20000;
@@ -978,7 +987,14 @@ module rhn_tb;
     if (!$value$plusargs("AXI_BACKPRESSURE=%d", num))
       num = !(test_name inside {"throughput", "domain_exit_under_load", "latency"});
     axi_backpressure = num != 0;
+    // the test name and the seed pick the W-first mode, so one seed runs both modes across the suite
+    if (!$value$plusargs("AXI_WDATA_FIRST=%d", num)) begin
+      num = int'(seed);
+      for (int i = 0; i < test_name.len(); i++) num += int'(test_name[i]);
+    end
+    axi_wdata_first = num[0];
     if (axi_backpressure) env.axi.random_backpressure();
+    if (env.axi.wdata_first) $display("tb: AXI memory takes write data ahead of its address");
 `endif
     csr_dct = ResetTransferEnable;
     csr_dmt = AxiVariant ? 0 : ResetTransferEnable;

@@ -430,10 +430,12 @@ task automatic test_random();
 
   // mixed traffic with configuration changes
   issue_percent = 10;
-  for (longint elapsed = 0; elapsed < duration; elapsed += 500) begin
-    wait_cycles(500);
-    if (env.rng.chance(30)) set_config(env.rng.next() & AllRequesters, env.rng.next() & AllRequesters);
-  end
+  if (test_name == "random_config") random_config_writes(duration);
+  else
+    for (longint elapsed = 0; elapsed < duration; elapsed += 500) begin
+      wait_cycles(500);
+      if (env.rng.chance(30)) set_config(env.rng.next() & AllRequesters, env.rng.next() & AllRequesters);
+    end
   traffic_on = 0;
   wait_quiet();
 endtask
@@ -1485,6 +1487,9 @@ task automatic run_test();
     "domain_exit": test_domain_exit();
     "exit_victim": test_exit_victim();
     "random_small": test_random();
+    "random_config": test_random();
+    "retry_lane1_backpressure": test_retry_lane1_backpressure();
+    "axi_wdata_first": test_axi_wdata_first();
     "throughput": test_throughput();
     "domain_exit_under_load": test_domain_exit_under_load();
     "reset": test_reset();

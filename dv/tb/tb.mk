@@ -24,7 +24,9 @@ TESTS := smoke read_home read_sep read_dmt read_dmt_sep forward snoop_data make_
          quiesce_grant_resend reset_mid_traffic exit_victim_bi throughput_saturation config_toggle_under_traffic \
          walk_changes errors_same_cycle victim_burst mem_order_waiters alloc_same_way_back_to_back \
          random random_small
+TESTS += retry_lane1_backpressure axi_wdata_first random_config
 RANDOM_TESTS := random random_small
+RANDOM_TESTS += random_config
 RANDOM_SEEDS := 1 2 3
 
 # tests of one variant only
@@ -32,8 +34,9 @@ RANDOM_SEEDS := 1 2 3
 #     subordinate port, and their home paths are covered by read_home and read_sep
 #   dmt_read_then_snoop_before_data: needs subordinate data that bypasses the home
 #   axi_mem_errors: SLVERR and DECERR on RRESP and BRESP, the AXI form of the memory errors in errors
+#   axi_wdata_first: W beats taken ahead of their AW, which only a manager port can be offered
 DMT_ONLY := read_dmt read_dmt_sep dmt_read_then_snoop_before_data
-AXI_ONLY := axi_mem_errors
+AXI_ONLY := axi_mem_errors axi_wdata_first
 OTHER_ONLY_dmt := $(AXI_ONLY)
 OTHER_ONLY_axi := $(DMT_ONLY)
 TESTS := $(filter-out $(OTHER_ONLY_$(VARIANT)),$(TESTS))
