@@ -55,7 +55,14 @@ for every channel and behavioural models of everything outside the slice.
        come back in any order and R beats of different IDs interleave. A
        write takes effect when its B response is offered, and a read takes
        its data when its first beat is offered. The W beats of a write are
-       taken only after its AW. Each channel checks that a valid is held
+       normally taken only after its AW. In the W-first mode, WREADY is
+       raised at random once an AW has been offered, whether AWREADY has
+       been given or not, and the beats go to the writes in AW order. A
+       write is then known to the model from the first cycle its AW is
+       offered, and no B response comes before AWREADY. No beat is taken
+       before AWVALID, because the model names write data by its write slot.
+       The test name and the seed pick this mode for about half of the runs
+       with backpressure. Each channel checks that a valid is held
        until ready with a stable payload, the burst shape, the ID ranges and
        that no ID is reused while outstanding. SLVERR or DECERR can be
        injected on one beat of a read and on a write response.
@@ -63,7 +70,7 @@ for every channel and behavioural models of everything outside the slice.
      - Register reads and writes. Requests are held off the link for three
        cycles around every write that changes a snapshot field, so that each
        request sees one configuration, except in
-       config_toggle_under_traffic.
+       config_toggle_under_traffic and random_config.
 
 Memory starts with contents derived from the seed. The random tests warm the
 caches with 2,000 cycles of traffic before they start measuring, because the
@@ -80,18 +87,21 @@ sees the AXI handshakes as the memory requests, data and responses of the
 subordinate port. It learns of accepted requests from the ports. A request
 has left the slice's buffer when its RXREQ credit comes back. Every RetryAck
 is matched to its request by target and TxnID. The RetryAck of a request
-must leave before more than 4 other lane 1 flits have left after the credit
-return, and within 6 cycles of it counting only cycles in which lane 1 holds
-a credit. The request is taken as accepted when either bound has passed
+must leave before more than 3 other lane 1 flits have left after the credit
+return, and within 4 cycles of it while lane 1 holds a credit in every cycle
+from the credit return on. Whether lane 1 holds a credit is worked out from
+the credits the testbench has returned and the lane 1 flits it has seen, as
+Retry defines it. The request is taken as accepted when either bound has passed
 without a RetryAck, and a later RetryAck for it, or one that matches no
 outstanding request, fails the test. A response to the request before then
 also shows that it was accepted, and so does a forwarding snoop or a DMT read
 that names it. An earlier request to the
 line that is not yet known to be accepted is then expected to be retried. The
 model copies the requester's DCT and DMT enables and the way-enable mask
-into the transaction when its credit comes back. The credit is taken as
-returned in the cycle after acceptance, so config_toggle_under_traffic gives
-a register write to the model one cycle after its access cycle ends. The
+into the transaction when its credit comes back. The credit comes back in
+the second cycle after acceptance, so config_toggle_under_traffic and
+random_config give a register write to the model two cycles after its access
+cycle ends. The
 model then predicts, from
 the grant table and the snoop responses the caches give, every snoop, memory
 request, response and data beat of each transaction, with its opcode, target,
@@ -124,7 +134,8 @@ RetryAck.
 Victims are predicted exactly in the directed filter tests. Runs with several
 misses in one bank at once accept a back-invalidation when it is seen, check
 that its line was not live, and check at the end that no set holds more lines
-than it has ways.
+than it has ways. In these runs a SnpCleanInvalid to a cluster whose exit is
+in progress is taken as a walker BI rather than a victim BI.
 
 A watchdog fails a test when no flit has moved for 20,000 cycles while work is
 outstanding. At the end of every test ``RHN_STATUS``.IDLE must be set within
@@ -154,9 +165,10 @@ test that passes as ``XPASS``, and neither fails the run. A failing test that
 is not listed fails the run. ``+TRACE=1`` prints every model event. ``+EXACT_VICTIMS=0|1``
 overrides the victim checking mode, and ``+LINES=n`` and ``+CYCLES=n`` size
 the random tests. On the axi variant ``+AXI_BACKPRESSURE=0|1`` overrides the
-memory backpressure. ``dv/tb/tb.mk`` lists the tests of one variant only with
-their reasons (``read_dmt``, ``read_dmt_sep`` and
-``dmt_read_then_snoop_before_data`` on dmt, ``axi_mem_errors`` on axi).
+memory backpressure and ``+AXI_WDATA_FIRST=0|1`` the W-first mode.
+``dv/tb/tb.mk`` lists the tests of one variant only with their reasons
+(``read_dmt``, ``read_dmt_sep`` and ``dmt_read_then_snoop_before_data`` on
+dmt, ``axi_mem_errors`` and ``axi_wdata_first`` on axi).
 
 Tests
 -----
@@ -456,6 +468,32 @@ Tests
        At least 10 requests must be accepted in the access cycle of a write
        and 10 in the cycle after.
      - snapshot at the write boundary
+   * - retry_lane1_backpressure
+     - All 20 requesters with up to 24 requests each on 1,024 lines and
+       slow memory, so the tracker stays full, while TXRSP lane 1 holds 1 to
+       8 credits and stops in bursts of 5 to 100 cycles, by withholding its
+       credits or by leaving its flits unconsumed. The model checks the
+       RetryAck bound on every retried request. A monitor counts the other
+       lane 1 flits between each credit return and its RetryAck (none when
+       the RetryAck leaves first), and at least 200 RetryAcks and one count
+       above 1 are required.
+     - RetryAck queue near full
+   * - axi_wdata_first
+     - Random traffic on 64 lines with writebacks, WriteUnique and
+       WriteNoSnp, with the AXI memory in the W-first mode, AWREADY at 25%
+       and WREADY at 80% (axi only). Every read and memory write is checked
+       by the model, and at least 100 W beats must be taken before
+       AWREADY.
+     - WREADY before AWREADY
+   * - random_config
+     - The random test, seeds 1 to 3, with ``RHN_DCT_EN`` or
+       ``RHN_DMT_EN`` rewritten every 0 to 80 cycles and a cluster taken out
+       of the domain and back every 500 to 3,000 cycles, with no request held
+       back. The exiting cluster stops its own requests first, and the
+       others keep running through the walk. At least 5 requests must be
+       accepted in the cycle a write takes effect and 5 in the cycle after,
+       and at least one exit must complete.
+     - snapshot at the write boundary, exit under random traffic
    * - throughput_saturation
      - The throughput load with ``RHN_STATUS``.LIVE polled during the
        measurement. At least 0.45 line transactions a cycle with RetryAcks
