@@ -113,19 +113,27 @@ Weaknesses
      - ``make test VARIANT=dmt TEST=random SEED=1`` makes no partial merge and takes no filter victim (its model
        summary shows none), so those paths are reached only by directed tests.
    * - RetryAck bound under lane 1 backpressure
-     - The top-level tests always take lane 1 flits at once, so the RetryAck queue rarely holds more than one
-       entry, and the bound (3 other lane 1 flits, 4 cycles) is checked by the testbench and the assertions of
-       ``rhn_ingress`` but not exercised near its limits.
+     - ``retry_lane1_backpressure`` keeps the tracker full while lane 1 holds 1 to 8 credits and stops in
+       bursts. On seeds 1 to 3 of both variants, 54 to 76 RetryAcks a run left behind 3 other lane 1 flits,
+       which is the bound, and none behind more. The 4-cycle bound is in force only while lane 1 holds a credit
+       in every cycle, and how many RetryAcks of this test it covered is not counted.
    * - Idle term assertions
      - Each idle term of ``rhn_core`` fails its assertion only after 4 × ``NumSets`` + 1,024 quiet cycles, which
        covers a walk over every set. Most tests end sooner, so in them a stuck term shows only as the IDLE
        check at the end of the test.
    * - Configuration writes in the testbench
-     - Only ``config_toggle_under_traffic`` accepts requests next to a configuration write. The other tests
-       hold requests around each APB write.
+     - ``random_config`` and ``config_toggle_under_traffic`` write ``RHN_DCT_EN`` and ``RHN_DMT_EN`` under
+       traffic with no request held back, and ``random_config`` also takes clusters out of the domain and back
+       while the others run. ``RHN_SF_WAY_DISABLE`` is written only with requests held back, because the model
+       does not follow filter ways in the random tests and so cannot tell a walker BI of a disabled way from a
+       victim BI there.
    * - AXI write data before its address
-     - The AXI memory model takes the W beats of a write only after its AW, which AXI allows a subordinate to do,
-       so the slice's handling of WREADY before AWREADY is never exercised.
+     - In its W-first mode (``axi_wdata_first`` and about half of the other axi runs with backpressure) the AXI
+       memory raises WREADY before AWREADY, but never before AWVALID, because the model names write data by
+       its write slot. The slice does offer W beats before AWVALID. A form of the mode that took them saw 107
+       to 159 such beats a run of ``axi_wdata_first``, and failed on seed 2 only because the model learnt of
+       the data when the AW was offered, after the entry had retired. A subordinate that takes W before
+       AWVALID is therefore still not exercised.
    * - Head-of-line wait on a filter port
      - A request waiting for space in one bank's queue holds back requests for the other banks on the same
        port (design review R22). The mean wait stays at 1 to 4 cycles in the throughput and exit tests.
