@@ -123,14 +123,14 @@ Weaknesses
        check at the end of the test.
    * - Configuration writes in the testbench
      - ``random_config`` and ``config_toggle_under_traffic`` write ``RHN_DCT_EN`` and ``RHN_DMT_EN`` under
-       traffic with no request held back, and ``random_config`` also takes clusters out of the domain and back
-       while the others run. ``RHN_SF_WAY_DISABLE`` is written only with requests held back, because the model
+       traffic with no request held back, and ``random_config`` also takes 4 or 5 clusters a run out of the
+       domain and back while the others run. ``RHN_SF_WAY_DISABLE`` is written only with requests held back, because the model
        does not follow filter ways in the random tests and so cannot tell a walker BI of a disabled way from a
        victim BI there.
    * - AXI write data before its address
      - In its W-first mode (``axi_wdata_first`` and about half of the other axi runs with backpressure) the AXI
-       memory raises WREADY before AWREADY, but never before AWVALID, because the model names write data by
-       its write slot. The slice does offer W beats before AWVALID. A form of the mode that took them saw 107
+       memory raises WREADY before AWREADY, and ``axi_wdata_first`` takes 528 to 580 beats a run that way on
+       seeds 1 to 3. WREADY never comes before AWVALID, because the model names write data by its write slot. The slice does offer W beats before AWVALID. A form of the mode that took them saw 107
        to 159 such beats a run of ``axi_wdata_first``, and failed on seed 2 only because the model learnt of
        the data when the AW was offered, after the entry had retired. A subordinate that takes W before
        AWVALID is therefore still not exercised.
