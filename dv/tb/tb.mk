@@ -24,11 +24,9 @@ TESTS := smoke read_home read_sep read_dmt read_dmt_sep forward snoop_data make_
          quiesce_grant_resend reset_mid_traffic exit_victim_bi throughput_saturation config_toggle_under_traffic \
          walk_changes errors_same_cycle victim_burst mem_order_waiters alloc_same_way_back_to_back \
          errors_flow_same_cycle snoop_errors_back_to_back make_invalid_writeback_crossing mem_order_two_waiters \
-         error_request_in_chain \
-         random random_small
-TESTS += retry_lane1_backpressure axi_wdata_first random_config
-RANDOM_TESTS := random random_small
-RANDOM_TESTS += random_config
+         error_request_in_chain retry_lane1_backpressure axi_wdata_first \
+         random random_small random_config
+RANDOM_TESTS := random random_small random_config
 RANDOM_SEEDS := 1 2 3
 
 # tests of one variant only
