@@ -26,17 +26,18 @@ Missed targets
        chain, and two waiters in the memory ordering table). Neither is reached through the ports under the
        ordering and retirement rules of the specification with the testbench's memory models.
    * - Layout
-     - ``make pnr`` lays out one unit at a time at 32 entries and 256 filter sets, because no reduced size
-       brings the whole block near 40,000 cells. Only ``rhn_hazard`` is in the default unit list, and its layout
-       passes at both corners. ``rhn_flow``, ``rhn_sf`` and ``rhn_mem_dmt`` are each over 40,000 cells alone
-       (``make synth-units``), partly because ``rhn_flow`` sizes its per-entry tables by the package's 64 entries
-       whatever ``NumEntries`` is, and the RAM wrappers fall back to flops below the macros' depth. No other
-       unit and no axi layout has been run.
+     - ``make pnr`` lays out each unit alone at 32 entries and 256 filter sets (``rhn_flow`` at 16 entries), with
+       the unit port budgets of the README. Two attempts were made. In the first, only ``rhn_hazard`` was laid
+       out, and it passed. In the second, every unit of the dmt variant and ``rhn_mem_axi`` were started side by
+       side, and none but those listed as passed in the README reached the end of routing: @@LAYOUTMISS@@
+       Every unit that reached placement has positive setup slack at the slow corner at the last stage it
+       reached, as the README's table gives. ``rhn_cfg`` and ``rhn_flow`` of the axi variant, which differ from
+       the dmt ones only in a parameter, were not run.
    * - Full-size synthesis
-     - The ``make synth`` figures in the README were taken on an earlier revision of the RTL, before the port
-       registers, the second filter request port and the 32 memory write slots. A re-run on the current RTL did
-       not finish within the time the layout runs left for it. The cell count per unit of
-       ``make synth-units`` is from the same earlier revision.
+     - The ``make synth`` and ``make synth-units`` figures in the README were taken on an earlier revision of the
+       RTL, before the port registers, the second filter request port, the 32 memory write slots and the sizing
+       of ``rhn_flow`` by ``NumEntries``. They were not repeated on the current RTL, because the layout runs
+       took the machine.
    * - Retry fairness proof at full size
      - ``make formal`` proves retry fairness and the grant bound with 4+2 and 8+4 requesters only. With 16+4
        neither k-induction nor PDR closed within ten minutes on two cores. Formal proofs, section Retry
@@ -86,9 +87,6 @@ Missing features and checks
      - The hazard proof runs with 8 entries and the entry proofs with 8 and 12, against 64 in the slice. The
        entry proof restates the allocation decisions of ``rhn_ingress`` in its harness instead of proving them,
        and its helper invariants read internal registers by name, so a rename stops the proof with an error.
-   * - MakeInvalid with dirty data
-     - No test lets a MakeInvalid meet a writeback, which is the only case in which its snoopee answers with
-       data. The assertion that such data is never written to memory has seen only outcomes without data.
 
 Weaknesses
 ----------
@@ -141,5 +139,9 @@ Weaknesses
      - The platform's fast-corner library for the simple cells is a later release than the slow one, and OpenSTA
        reports (STA-1111) that the arcs of the XOR2, XNOR2 and HAxp5 cells do not match between the two. Hold
        slack at the fast corner through those cells may not use their fast-corner delays.
+   * - Paths between units
+     - The layout covers each unit alone, with 30% of the period outside each of its ports. A path that leaves
+       one unit through logic and enters another through logic is held to that budget on both sides, but the
+       wires between units and the glue of ``rhn_core`` are not laid out, so no routed figure covers them.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.

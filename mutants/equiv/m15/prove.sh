@@ -23,8 +23,8 @@ fi
 rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 
-# The entry masks and identifiers are sized by the package, not by NumEntries, so the package is
-# cut to four entries as well. Otherwise 60 unused entries stay in the state of both copies.
+# Entry identifiers and the head mask on the ports of rhn_flow are sized by the package, not by
+# NumEntries, so the package is cut to four entries as well, to keep the ports as narrow as the tables.
 sed -e 's/MaxEntries = 64;/MaxEntries = 4;/' -e 's/EntryIdWidth = 6;/EntryIdWidth = 2;/' \
   rtl/rhn_pkg.sv > "$work/rhn_pkg.sv"
 grep -q 'MaxEntries = 4;' "$work/rhn_pkg.sv" && grep -q 'EntryIdWidth = 2;' "$work/rhn_pkg.sv" ||

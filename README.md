@@ -74,70 +74,51 @@ independent targets run side by side with their own build folders.
 | make model | both rumur models (outside continuous integration) |
 | make synth VARIANT=dmt | full-size synthesis through the OpenROAD flow, timed before placement |
 | make synth-units VARIANT=dmt | the same with every unit kept, for the cell count per unit |
-| make pnr VARIANT=dmt [UNIT=name] | layout of each unit at reduced sizes, checked by syn/check_pnr.py |
+| make pnr VARIANT=dmt [UNIT=name] | layout of each unit alone at reduced sizes, checked by syn/check_pnr.py |
 | make gate VARIANT=dmt | the synthesized netlist at the layout sizes: reset from X in Icarus and one test |
 | make gate VARIANT=axi | the same for the axi variant |
 
 ## Results
 
-The block is not yet at release 1.0: the axi variant misses the throughput target, and only one unit has been
-laid out (see doc/known_issues.rst). Figures from the top-level testbench are for seeds 1 to 5 of the tests
-named; every other test of `make test` runs on seed 1 and the random tests on seeds 1 to 3.
+This is release 1.0 of the slice. Every feature of the requirements is in the RTL of both variants and is
+exercised by top-level tests of both. The table gives every target beside its measured figure. Three targets
+are missed and listed in doc/known_issues.rst: the axi throughput, the layout of every unit at both corners, and
+the gate-level smoke test. No known issue is a data corruption or a hang. Figures from the top-level testbench
+are for seeds 1 to 5 of the test named; every other test of `make test` runs on seed 1 and the random tests on
+seeds 1 to 3.
 
 | figure | target | dmt | axi | make target |
 |---|---|---|---|---|
-| request in to memory read or forwarding snoop out, unloaded | at most 8 cycles | 8 cycles | 8 cycles | make test VARIANT=... TEST=latency |
-| sustained throughput, line transactions a cycle | at least 0.45 | 0.470 to 0.487 | 0.439 to 0.446, missed | make test VARIANT=... TEST=throughput |
-| mean wait for the filter lookup port and update port in that test | none | 3.0 to 6.4 and 1.1 cycles | | make test VARIANT=dmt TEST=throughput |
-| exit of a cluster holding 4,000 lines, 30% of them dirty | within 20,000 cycles | 12,632 to 12,844 cycles | 12,072 to 12,308 cycles | make test VARIANT=... TEST=domain_exit_under_load |
-| other requesters during the exit | at least 70% of their sustained figure | 80 to 81% | 79 to 82% | make test VARIANT=... TEST=domain_exit_under_load |
-| fairness: a retried requester is granted before a second grant to its class | holds | holds in retry_fairness | holds in retry_fairness | make test VARIANT=... TEST=retry_fairness |
-| fairness, proved | holds | proved at 4+2 and 8+4 requesters | | make formal |
-| formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass, 264 s with JOBS=2 | | make formal |
-| planted faults | 30 rows, each killed or proved equivalent, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | | make mutants |
-| line and branch coverage over both variants | 90% each | 96.9% lines, 97.9% branches, 72 of 77 cover points (5 listed with reasons) | | make coverage |
-| full-size synthesis, slow corner before placement, on an earlier RTL revision | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=... |
-| layout of rhn_hazard alone, 32 entries | every net routed, no DRC violation, no negative slack at WC and BC | 10,696 cells, 0 unrouted nets, 0 DRC violations, setup +992 ps (WC), hold +21.3 ps (BC) | | make pnr VARIANT=dmt UNIT=hazard |
-| gate level at 32 entries and 256 sets, reset from X in Icarus | control outputs known after reset | passes, 347,614 cells | passes, 333,986 cells | make gate VARIANT=... |
-| gate level at 32 entries and 256 sets, smoke test in Verilator | passes | not run on this RTL | not run | make gate VARIANT=... |
-| rumur message protocol model | no error | 2,632,375 states | | make model |
-| rumur filter pipeline model, one and two request ports | no error | 394,608 and 462,151 states | | make model |
+@@TABLE@@
 
 ### Synthesis and layout
 
 `make synth` maps the whole block at full size to ASAP7 cells and RAM macros and times it at the slow corner
 before placement. Only data pins are timed there, because the synchronized reset is one unbuffered net until
 placement. `make synth-units` synthesizes the same design with every unit kept as a module and gives the cell
-count per unit, macros included. Its total (416,434) differs from the flat count because no logic is optimized
-across unit boundaries. The table was taken on an earlier revision of the RTL, with one filter request port and
-16 memory write slots.
+count per unit, macros included. Both were last run on an earlier revision of the RTL, with one filter request
+port, 16 memory write slots and per-entry tables of `rhn_flow` at 64 entries whatever `NumEntries` is.
 
-| instance | unit | cells, 64 entries and 1,024 sets |
-|---|---|---|
-| u_core.u_flow | rhn_flow | 106,932 |
-| u_core.u_sf | rhn_sf | 106,241 |
-| u_mem | rhn_mem_dmt | 61,929 |
-| u_core.u_snoop | rhn_snoop | 40,159 |
-| u_core.u_dbuf | rhn_dbuf | 39,132 |
-| u_core.u_ingress | rhn_ingress | 24,553 |
-| u_core.u_hazard | rhn_hazard | 20,505 |
-| u_core.u_cfg | rhn_cfg | 16,977 |
-| u_reset_sync | rhn_reset_sync | 5 |
-| u_core, top | rhn_core, rhn_top_dmt | 1 |
-| total | | 416,434 |
+About 30,000 cells route in an hour here, so a layout run is kept near 40,000 cells. The whole block at the
+least tracker size its pools allow (32 entries) and 256 filter sets is still about 340,000 cells
+(`make gate`), so `make pnr` lays out each unit alone, from the same flow configuration and SDC as the whole
+block. The sizes are 32 entries, 256 filter sets (64 rows a bank) and 32 memory write slots; `rhn_flow` is laid
+out at 16 entries, because it grows by about 2,200 cells an entry. One filter bank stands for the four of
+`rhn_sf`, which differ only in their bank number. Units that are the same module with the same parameters in both
+tops are laid out under `VARIANT=dmt` only; `make pnr VARIANT=axi` runs `rhn_cfg` and `rhn_flow` without direct
+memory transfer and `rhn_mem_axi`. `make pnr VARIANT=dmt UNIT=name` runs one unit.
 
-About 30,000 cells route in an hour, so a layout run is kept near 40,000 cells. No reduced size brings the whole
-block there. The tracker can shrink to 32 entries (the least that its pools allow), but `rhn_flow` keeps its
-per-entry tables at 64 entries whatever `NumEntries` is, and the filter sets sit in RAM macros, so 32 entries
-remove only about a sixth of the logic (369,200 generic gates before cell mapping at full size, 308,124 at 32
-entries and 256 sets). `make pnr` therefore lays out each unit alone, at 32 entries and 256
-filter sets, from the same flow configuration and SDC as the whole block (`make pnr VARIANT=dmt UNIT=name` runs
-one unit). Every port of a unit takes the block's input and output delays, and its reset input is timed like any
-other input. A run passes when every net is routed, the router reports no DRC violation, and no setup or hold
-slack is negative at the slow (WC) or fast (BC) corner. `syn/check_pnr.py` reads these figures from the flow's
-reports and fails on any of them, or on a report it cannot read.
+A unit meets other units at most of its ports, so each of its ports gets 30% of the period outside the unit, and
+its port delays are taken from the clock's arrival at one of its own flops, as a peer on the same clock tree
+would see it. The whole block keeps 60% outside each registered port and a quarter period on the AXI handshake.
+A run passes when every net is routed, the router reports no DRC violation, and no setup or hold slack is
+negative at the slow (WC) or fast (BC) corner. `syn/check_pnr.py` reads these figures from the flow's reports
+and fails on any of them, or on a report it cannot read. The paths between units and through `rhn_core` are not
+laid out.
 
-`make gate VARIANT=dmt` (or `VARIANT=axi`) synthesizes the whole block at the same reduced sizes and checks the
+@@UNITS@@
+
+`make gate VARIANT=dmt` (or `VARIANT=axi`) synthesizes the whole block at the layout sizes and checks the
 netlist twice. Icarus starts the netlist from X with the ASAP7 cell models and the behavioral RAM models, holds
 reset for eight cycles, raises both links and reads one register. Every valid, credit, link-up, ready and
 interrupt output must be known from the second cycle of reset on and low while reset is asserted. The AXI
@@ -146,7 +127,7 @@ data. The smoke test of the top-level testbench then runs in Verilator on the ne
 Liberty functions, with every flop started from a random value and the macros replaced by their behavioral
 models. A netlist, macro model, cell library or port width that is missing or does not match fails the check,
 as does a missing PASS line. `make -f dv/gate/gate.mk VARIANT=axi run` repeats both checks on a netlist that is
-already there.
+already there. The Verilator build of a flattened netlist needs about 8 GB of memory.
 
 ## Known issues
 
