@@ -149,10 +149,10 @@ Each test or run is followed by its status.
      - The candidate way is picked in the compare stage, the one-line check
        runs in the next stage and the set is written in the stage after.
      - ``make synth VARIANT=dmt`` timing before placement at 360 MHz, no
-       negative slack on an earlier revision of the RTL (passed); not yet
-       re-run on the current RTL (see Known issues). The layout of
-       ``rhn_hazard`` alone at 32 entries meets setup and hold after routing
-       (passes)
+       negative slack on an earlier revision of the RTL (passed); not
+       re-run on the current RTL (see Known issues). ``make pnr
+       VARIANT=dmt UNIT=sf_bank`` at 256 sets, positive setup slack after
+       clock tree synthesis, not routed (see Known issues)
    * - R13
      - The throughput budget used 64 entries instead of the 60 usable, and
        the exit budget 40 entries where 36 were left.
