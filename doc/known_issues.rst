@@ -29,8 +29,10 @@ Missed targets
      - ``make pnr`` lays out each unit alone at 32 entries and 256 filter sets (``rhn_flow`` at 16 entries), with
        the unit port budgets of the README. Two attempts were made. In the first, only ``rhn_hazard`` was laid
        out, and it passed. In the second, every unit of the dmt variant and ``rhn_mem_axi`` were started side by
-       side, and none but those listed as passed in the README reached the end of routing: @@LAYOUTMISS@@
-       Every unit that reached placement has positive setup slack at the slow corner at the last stage it
+       side. ``rhn_hazard`` and ``rhn_cfg`` pass at both corners. The detailed routing of ``rhn_ingress`` was
+       killed for lack of memory, detailed placement of ``rhn_dbuf`` left 6 cells unplaced between its register-file macros, and
+       ``rhn_snoop``, ``rhn_sf_bank``, ``rhn_flow``, ``rhn_mem_dmt`` and ``rhn_mem_axi`` were stopped after global
+       routing, clock tree synthesis or detailed placement. Every unit that reached placement has positive setup slack at the slow corner at the last stage it
        reached, as the README's table gives. ``rhn_cfg`` and ``rhn_flow`` of the axi variant, which differ from
        the dmt ones only in a parameter, were not run.
    * - Full-size synthesis

@@ -89,7 +89,22 @@ seeds 1 to 3.
 
 | figure | target | dmt | axi | make target |
 |---|---|---|---|---|
-@@TABLE@@
+| request in to memory read or forwarding snoop out, unloaded | at most 8 cycles | 8 cycles | 8 cycles | make test VARIANT=... TEST=latency |
+| sustained throughput, line transactions a cycle | at least 0.45 | 0.470 to 0.487 | 0.439 to 0.446, missed | make test VARIANT=... TEST=throughput |
+| mean wait for the filter lookup port and update port in that test | none | 3.0 to 6.4 and 1.1 cycles | | make test VARIANT=dmt TEST=throughput |
+| exit of a cluster holding 4,000 lines, 30% of them dirty | within 20,000 cycles | 12,632 to 12,844 cycles | 12,072 to 12,308 cycles | make test VARIANT=... TEST=domain_exit_under_load |
+| other requesters during the exit | at least 70% of their sustained figure | 80 to 81% | 79 to 82% | make test VARIANT=... TEST=domain_exit_under_load |
+| fairness: a retried requester is granted before a second grant to its class | holds | holds in retry_fairness | holds in retry_fairness | make test VARIANT=... TEST=retry_fairness |
+| fairness, proved | holds | proved at 4+2 and 8+4 requesters | | make formal |
+| formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass | | make formal |
+| planted faults | 30 rows, each killed or proved equivalent, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | | make mutants |
+| line and branch coverage over both variants | 90% each, every cover point hit | @@COV@@ | | make coverage |
+| layout of each unit alone at the reduced sizes | every net routed, no DRC violation, no negative slack at WC and BC | 2 of 8 units pass, the others stopped before the end of routing, missed | rhn_mem_axi stopped after placement, missed | make pnr VARIANT=... |
+| gate level at 32 entries and 256 sets, reset from X in Icarus | control outputs known after reset | passes, 327,585 cells | passes, 317,532 cells | make gate VARIANT=... |
+| gate level at 32 entries and 256 sets, smoke test in Verilator | passes | @@GATEDMT@@ | @@GATEAXI@@ | make gate VARIANT=... |
+| full-size synthesis, slow corner before placement, on an earlier RTL revision | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=... |
+| rumur message protocol model | no error | 2,632,375 states | | make model |
+| rumur filter pipeline model, one and two request ports | no error | 394,608 and 462,151 states | | make model |
 
 ### Synthesis and layout
 
@@ -116,7 +131,22 @@ negative at the slow (WC) or fast (BC) corner. `syn/check_pnr.py` reads these fi
 and fails on any of them, or on a report it cannot read. The paths between units and through `rhn_core` are not
 laid out.
 
-@@UNITS@@
+| unit | size | cells after synthesis | last stage reached | setup slack WC there | result |
+|---|---|---|---|---|---|
+| rhn_hazard | 32 entries | 10,504 | routed, 0 DRC violations, 0 unrouted nets | +806.9 ps, hold +27.1 ps WC and +18.5 ps BC | passes |
+| rhn_cfg | 32 entries, 256 sets | 18,122 | routed, 0 DRC violations, 0 unrouted nets | +471.7 ps, hold +11.7 ps WC and +13.2 ps BC | passes |
+| rhn_ingress | 32 entries | 24,609 | global routing; detailed routing killed for lack of memory | +369.5 ps | not routed |
+| rhn_snoop | 32 entries | 21,525 | global routing; detailed routing stopped to free memory | +378.0 ps | not routed |
+| rhn_sf_bank | 256 sets | 27,736 with 4 RAM macros | clock tree | +262.5 ps | not routed |
+| rhn_dbuf | 32 entries | 25,813 with 8 register-file macros | global placement; detailed placement left 6 cells unplaced | +767.6 ps | fails |
+| rhn_flow | 16 entries | 38,995 | clock tree | +280.7 ps | not routed |
+| rhn_mem_dmt | 32 entries | 49,006 | clock tree | +113.8 ps | not routed |
+| rhn_mem_axi | 32 entries | 39,355 | detailed placement | +245.6 ps | not routed |
+
+The runs were started side by side on the 8-core, 23 GB project machine, where detailed routing takes 4 to 6 GB
+a unit. `rhn_snoop`, `rhn_sf_bank`, `rhn_flow`, `rhn_mem_dmt` and `rhn_mem_axi` were stopped by hand after the
+stage given, to leave the machine to the other checks. The setup slack of a unit that stopped early is the
+flow's report of that stage, before routing parasitics.
 
 `make gate VARIANT=dmt` (or `VARIANT=axi`) synthesizes the whole block at the layout sizes and checks the
 netlist twice. Icarus starts the netlist from X with the ASAP7 cell models and the behavioral RAM models, holds
