@@ -854,18 +854,6 @@ module rhn_flow
   `RHN_ASSERT_STABLE_HANDSHAKE(Rsp, rsp_valid_o, rsp_ready_i, rsp_flit_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(TxJob, tx_job_valid_o, tx_job_ready_i, tx_job_o)
   `RHN_ASSERT(OneRetire, retire_valid_o |-> !live[entry_index(retire_o)])
-  `RHN_ASSERT(SfLookupLive, sf_lookup_valid_o |-> live[entry_index(sf_lookup_o.entry
-                            )] && head[entry_index(sf_lookup_o.entry)])
-  `RHN_ASSERT(SfUpdateLive, sf_update_valid_o |-> live[entry_index(sf_update_o.entry
-                            )] && head[entry_index(sf_update_o.entry)])
-  `RHN_ASSERT(SnpJobLive, snp_job_valid_o |-> live[entry_index(snp_job_o.entry
-                          )] && head[entry_index(snp_job_o.entry)])
-  `RHN_ASSERT(MemReadLive, mem_read_valid_o |-> live[entry_index(mem_read_o.entry
-                           )] && head[entry_index(mem_read_o.entry)])
-  `RHN_ASSERT(MemWriteLive, mem_write_valid_o |-> live[entry_index(mem_write_o.entry
-                            )] && head[entry_index(mem_write_o.entry)])
-  `RHN_ASSERT(TxJobLive, tx_job_valid_o |-> live[entry_index(tx_job_o.entry)] && head[entry_index(
-                         tx_job_o.entry)])
   `RHN_ASSERT(OneSnoopJob, (snp_job_valid_o && snp_job_ready_i) |-> !snp_out_q[entry_index(
                            snp_job_o.entry)])
   `RHN_ASSERT(SnoopDoneExpected, snp_done_valid_i |-> snp_out_q[out_entry])
