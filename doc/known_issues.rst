@@ -75,11 +75,6 @@ Missing features and checks
 
    * - Item
      - Reason
-   * - Gate-level smoke test
-     - The reset check from X in Icarus passes on both netlists of the current RTL at 32 entries and 256 sets.
-       The smoke test in Verilator has not been run on either of them, because Verilator needs about 8 GB to
-       write the model of the flattened netlist and was stopped for lack of memory while other layout runs
-       shared the machine. The smoke test last passed on a dmt netlist of an earlier revision of the RTL.
    * - Mutants on the axi variant
      - No row of the 30 fell on ``rhn_mem_axi``, so ``make mutants`` builds no axi testbench.
    * - Rumur message model scope

@@ -81,9 +81,9 @@ independent targets run side by side with their own build folders.
 ## Results
 
 This is release 1.0 of the slice. Every feature of the requirements is in the RTL of both variants and is
-exercised by top-level tests of both. The table gives every target beside its measured figure. Three targets
-are missed and listed in doc/known_issues.rst: the axi throughput, the layout of every unit at both corners, and
-the gate-level smoke test. No known issue is a data corruption or a hang. Figures from the top-level testbench
+exercised by top-level tests of both. The table gives every target beside its measured figure. Two targets
+are missed and listed in doc/known_issues.rst: the axi throughput, and the layout of every unit at both corners.
+The full-size synthesis figures are from an earlier revision of the RTL. No known issue is a data corruption or a hang. Figures from the top-level testbench
 are for seeds 1 to 5 of the test named; every other test of `make test` runs on seed 1 and the random tests on
 seeds 1 to 3.
 
@@ -101,7 +101,7 @@ seeds 1 to 3.
 | line and branch coverage over both variants | 90% each, every cover point hit | @@COV@@ | | make coverage |
 | layout of each unit alone at the reduced sizes | every net routed, no DRC violation, no negative slack at WC and BC | 2 of 8 units pass, the others stopped before the end of routing, missed | rhn_mem_axi stopped after placement, missed | make pnr VARIANT=... |
 | gate level at 32 entries and 256 sets, reset from X in Icarus | control outputs known after reset | passes, 327,585 cells | passes, 317,532 cells | make gate VARIANT=... |
-| gate level at 32 entries and 256 sets, smoke test in Verilator | passes | @@GATEDMT@@ | @@GATEAXI@@ | make gate VARIANT=... |
+| gate level at 32 entries and 256 sets, smoke test in Verilator | passes | passes, 327,585 cells | passes, 317,532 cells | make gate VARIANT=... |
 | full-size synthesis, slow corner before placement, on an earlier RTL revision | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=... |
 | rumur message protocol model | no error | 2,632,375 states | | make model |
 | rumur filter pipeline model, one and two request ports | no error | 394,608 and 462,151 states | | make model |
