@@ -595,8 +595,9 @@ Results
 ~~~~~~~
 
 ``make coverage JOBS=4`` on seed 1, with the random tests on seeds 1 to 3,
-ran 134 runs of both variants, all of them passing or listed as known
-failures (the two axi throughput tests), and met the target.
+ran 143 runs of both variants in continuous integration, all of them passing
+or listed as known failures (the two axi throughput tests), and met the
+target.
 
 .. list-table::
    :header-rows: 1
@@ -615,7 +616,7 @@ failures (the two axi throughput tests), and met the target.
      - 136/136 (100.0%)
      - 68/68 (100.0%)
    * - flow
-     - 342/347 (98.6%)
+     - 350/350 (100.0%)
      - 159/160 (99.4%)
    * - snoop
      - 56/56 (100.0%)
@@ -636,7 +637,7 @@ failures (the two axi throughput tests), and met the target.
      - 47/47 (100.0%)
      - 42/42 (100.0%)
    * - overall
-     - 998/1017 (98.1%)
+     - 1006/1020 (98.6%)
      - 734/746 (98.4%)
 
 Of the 77 cover points, 75 were hit. ``TwoErrors``, ``DirtyDataDiscarded``

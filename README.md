@@ -96,9 +96,9 @@ seeds 1 to 3.
 | other requesters during the exit | at least 70% of their sustained figure | 80 to 81% | 79 to 82% | make test VARIANT=... TEST=domain_exit_under_load |
 | fairness: a retried requester is granted before a second grant to its class | holds | holds in retry_fairness | holds in retry_fairness | make test VARIANT=... TEST=retry_fairness |
 | fairness, proved | holds | proved at 4+2 and 8+4 requesters | | make formal |
-| formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass | | make formal |
+| formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass, 234 s with JOBS=2 | | make formal |
 | planted faults | 30 rows, each killed or proved equivalent, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | | make mutants |
-| line and branch coverage over both variants | 90% each, every cover point hit | @@COV@@ | | make coverage |
+| line and branch coverage over both variants | 90% each, every cover point hit | 98.6% lines, 98.4% branches, 75 of 77 cover points (2 listed with reasons) | | make coverage |
 | layout of each unit alone at the reduced sizes | every net routed, no DRC violation, no negative slack at WC and BC | 2 of 8 units pass, the others stopped before the end of routing, missed | rhn_mem_axi stopped after placement, missed | make pnr VARIANT=... |
 | gate level at 32 entries and 256 sets, reset from X in Icarus | control outputs known after reset | passes, 327,585 cells | passes, 317,532 cells | make gate VARIANT=... |
 | gate level at 32 entries and 256 sets, smoke test in Verilator | passes | passes, 327,585 cells | passes, 317,532 cells | make gate VARIANT=... |
