@@ -83,9 +83,9 @@ independent targets run side by side with their own build folders.
 This is release 1.0 of the slice. Every feature of the requirements is in the RTL of both variants and is
 exercised by top-level tests of both. The table gives every target beside its measured figure. Two targets
 are missed and listed in doc/known_issues.rst: the axi throughput, and the layout of every unit at both corners.
-The full-size synthesis figures are from an earlier revision of the RTL. No known issue is a data corruption or a hang. Figures from the top-level testbench
-are for seeds 1 to 5 of the test named; every other test of `make test` runs on seed 1 and the random tests on
-seeds 1 to 3.
+The full-size synthesis figures are from an earlier revision of the RTL. No known issue is a data corruption or a
+hang. Figures from the top-level testbench are for seeds 1 to 5 of the test named; every other test of
+`make test` runs on seed 1 and the random tests on seeds 1 to 3.
 
 | figure | target | dmt | axi | make target |
 |---|---|---|---|---|
@@ -115,10 +115,10 @@ count per unit, macros included. Both were last run on an earlier revision of th
 port, 16 memory write slots and per-entry tables of `rhn_flow` at 64 entries whatever `NumEntries` is.
 
 About 30,000 cells route in an hour here, so a layout run is kept near 40,000 cells. The whole block at the
-least tracker size its pools allow (32 entries) and 256 filter sets is still about 340,000 cells
+least tracker size its pools allow (32 entries) and 256 filter sets is still about 320,000 cells
 (`make gate`), so `make pnr` lays out each unit alone, from the same flow configuration and SDC as the whole
 block. The sizes are 32 entries, 256 filter sets (64 rows a bank) and 32 memory write slots; `rhn_flow` is laid
-out at 16 entries, because it grows by about 2,200 cells an entry. One filter bank stands for the four of
+out at 16 entries, because it grows by about 2,000 cells an entry. One filter bank stands for the four of
 `rhn_sf`, which differ only in their bank number. Units that are the same module with the same parameters in both
 tops are laid out under `VARIANT=dmt` only; `make pnr VARIANT=axi` runs `rhn_cfg` and `rhn_flow` without direct
 memory transfer and `rhn_mem_axi`. `make pnr VARIANT=dmt UNIT=name` runs one unit.
