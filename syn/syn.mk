@@ -6,7 +6,7 @@ JOBS ?= 2
 # reduced sizes for layout, stated in the README
 PNR_NUM_ENTRIES ?= 32
 PNR_NUM_SETS ?= 256
-# the flow engines grow by about 2,200 cells an entry, so they are laid out at 16
+# the flow engines grow by about 2,000 cells an entry, so they are laid out at 16
 PNR_FLOW_ENTRIES ?= 16
 # Units that are the same modules with the same parameters in both tops are laid out under
 # VARIANT=dmt only. A filter bank stands for the four banks of rhn_sf.
