@@ -1,4 +1,5 @@
 VARIANT ?= dmt
+BLOCK ?= slice
 TEST ?= all
 SEED ?= 1
 BUILD ?= build
@@ -13,9 +14,9 @@ CC ?= cc
 
 RTL_INC := -Irtl
 MODELS_F := dv/models/models.f
-TOPS := rhn_top_dmt rhn_top_axi
-# cluster cache units built alone until the cache has its top
-UNIT_BUILDS := rhn_l2_req rhn_l2_pipe rhn_l2_data rhn_l2_mshr rhn_l2_wb rhn_l2_snoop rhn_l2_snoop_answer rhn_l2_link \
+TOPS := rhn_top_dmt rhn_top_axi rhn_l2_top
+# cluster cache units also built alone
+UNIT_BUILDS := rhn_l2_req rhn_l2_pipe rhn_l2_data rhn_l2_mshr rhn_l2_wb rhn_l2_snoop rhn_l2_link \
                rhn_l2_cfg
 UNITS := hazard sf l2_pipe
 
@@ -23,12 +24,13 @@ VERILATOR_WARN := -Wall
 VERILATOR_SIM := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique --x-initial unique
 VERILATOR_SIM_ERR := -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 
-.PHONY: all lint test elab model unit top mutants coverage formal synth synth-units pnr gate clean help
+.PHONY: all lint test elab model unit l2 top mutants coverage formal synth synth-units pnr gate clean help
 
 all: lint test elab
 
 help:
 	@echo "make lint | test | elab | model | unit UNIT=hazard|sf|l2_pipe | test VARIANT=dmt|axi [TEST=name] [SEED=n]"
+	@echo "make test BLOCK=l2 [TEST=name] [SEED=n]"
 
 # lint: every shipped build and unit build under Verilator -Wall and slang
 lint:
@@ -52,12 +54,22 @@ elab:
 unit:
 	@$(MAKE) --no-print-directory -f dv/unit/$(UNIT)/unit.mk BUILD=$(BUILD)/unit/$(UNIT) SEED=$(SEED) JOBS=$(JOBS) run
 
-# A named TEST is a top-level test, so the unit testbenches run only with TEST=all.
+# A named TEST is a top-level test, so the unit testbenches and the cluster cache tests run only with
+# TEST=all; BLOCK=l2 runs the cluster cache tests alone.
 test:
+ifeq ($(BLOCK),l2)
+	@$(MAKE) --no-print-directory l2 TEST=$(TEST) SEED=$(SEED)
+else
 	@set -e; if [ "$(TEST)" = all ]; then for unit in $(UNITS); do \
 	  $(MAKE) --no-print-directory unit UNIT=$$unit SEED=$(SEED) TEST=all; \
-	done; fi
+	done; \
+	$(MAKE) --no-print-directory l2 TEST=all SEED=$(SEED); fi
 	@$(MAKE) --no-print-directory top VARIANT=$(VARIANT) TEST=$(TEST) SEED=$(SEED)
+endif
+
+# cluster cache top-level testbench
+l2:
+	@$(MAKE) --no-print-directory -f dv/l2/tb/tb.mk TEST=$(TEST) SEED=$(SEED) BUILD=$(BUILD)/tb_l2 JOBS=$(JOBS) run
 
 top:
 	@$(MAKE) --no-print-directory -f dv/tb/tb.mk VARIANT=$(VARIANT) TEST=$(TEST) SEED=$(SEED) \

@@ -64,6 +64,16 @@ Failing tests
      - Misses its target, see Sustained throughput on axi.
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
+   * - l2_errors, l2_reset_traffic, l2_first_cycle_after_reset (``make test BLOCK=l2``)
+     - Each stops on an assertion: ``SlotsInRange`` of ``rhn_l2_cfg`` in l2_errors, and the overflow assertion
+       of a transmit credit counter after reset in the two reset tests. The cause is not yet analysed.
+   * - l2_hit_latency, l2_miss_latency (``make test BLOCK=l2``)
+     - The largest unloaded Load hit latency is 11 cycles and the largest Load miss latency to ReadShared 12
+       cycles on seed 1, against 8 for each.
+   * - l2_miss_stream (``make test BLOCK=l2``)
+     - 0.190 fills a cycle on seed 1 against 0.192.
+   * - l2_hit_under_miss (``make test BLOCK=l2``)
+     - The measurement of hits while 32 misses are outstanding is not written, so the test fails.
    * - l2pipe_busy (``make unit UNIT=l2_pipe``)
      - ``rhn_l2_pipe`` drops ``busy_o`` while a buffer send pass is in P4, where the unit chapter defines
        ``busy_o`` as high while any pass is in P0 to P5.
@@ -99,22 +109,14 @@ Missing features and checks
        ordering and TxnIDs, the reference model and the tests of the change are not yet written, so the axi
        variant still retires a home read after its data, and its throughput target stays missed.
    * - Cluster cache
-     - The cluster cache ``rhn_l2_top`` has its specification, package, unit port tables, register header and
-       two rumur models (both pass under ``make model``, at the cut-down sizes that Cluster cache models gives).
-       Of its eight units, those listed in ``UNIT_BUILDS`` of the Makefile are written and pass ``make lint`` and
-       ``make elab`` as units alone. No unit of the cache has been simulated, ``rhn_l2_top``, its reference model
-       and testbench do not exist, and no target of the cache has been measured.
+     - The eight units of ``rhn_l2_top`` are joined and run under the cache's top-level testbench and C
+       reference model (``make test BLOCK=l2``). The tests listed under Failing tests fail, so the hit and miss
+       latency, miss stream and hit-under-miss targets are missed or not measured, and the flush target at
+       full size is listed there until it has run. The mutants, full-size synthesis and layout of the cache
+       have not been run.
    * - Cluster cache unit ports
-     - The units were built against the port tables of the cluster cache unit chapter and each chapter of a unit
-       gives where its ports differ from them: the buffer allocation input of ``rhn_l2_mshr``, the RXSNP credit
-       enable and tag clear ports of ``rhn_l2_snoop``, the link status output of ``rhn_l2_link``. No port tells
-       ``rhn_l2_wb`` that its entry was refused, so a Comp or CompDBIDResp that a home sends to a refused buffer
-       entry is accepted instead of logged as unexpected. The P5 line outputs of ``rhn_l2_data`` come from the
-       RAM outputs through a bank select and the merge, so every receiver must register them at once. The snoopee table exists twice, in the decision stage of ``rhn_l2_pipe`` and in
-       ``rhn_l2_snoop_answer``, and the walker's result rules that ``rhn_l2_cfg`` assumes are not yet agreed with
-       the pipeline. These are reconciled when ``rhn_l2_top`` joins the units. Apart from the pipeline's unit
-       testbench, each unit was simulated only by its designer's own smoke testbench, which is not part of
-       the repository.
+     - Apart from the pipeline's unit testbench and the top-level tests, each unit was simulated only by its
+       designer's own smoke testbench, which is not part of the repository.
    * - Cluster cache model sizes
      - The pipeline model runs at two lines, one way and one MSHR. At two ways it did not finish in five minutes,
        so victim choice between ways, a request waiting because every way is held and a request waiting for a

@@ -203,3 +203,218 @@ Tests
      - ``busy_o`` in every cycle of six isolated writebacks with their buffer
        sends and of sparse random traffic.
      - ``busy_o`` of the unit chapter (a pass in P0 to P5)
+
+Top-level testbench
+-------------------
+
+The testbench of ``rhn_l2_top`` (``dv/l2/tb``) drives the cluster port, stands
+a behavioural home in for the fabric and compares everything the cache sends
+with a transaction-level reference model in C (``dv/l2/model``), called over
+DPI. The model and the tests are written from *Rona-HN cluster cache* alone.
+The testbench builds at 64 sets and, for the flush target, at 1,024 sets.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model keeps the state and data of every line, the request slots with
+their per-line order, the MSHRs, the buffer entries, the unused-grant count
+and refused list of each home, and the error log. It is told every transfer
+at the ports in the cycle it happens, the cache's outputs of a cycle before
+its inputs, and it predicts from them:
+
+- every cluster response, with its error bit and the data of a Load,
+- every request on TXREQ (opcode, TxnID, target, ``allow_retry``,
+  ``p_crd_type``, ``exp_comp_ack``) from the state of the line and the request
+  at the head of its line,
+- every CompAck, snoop response, SnpRespData, forwarded CompData and
+  CopyBackWrData, with every field and beat,
+- the error log (valid, overflow, code, node, TxnID, ID and line).
+
+Where the specification leaves a choice to the cache, the model takes the
+first message that shows the choice and checks that it fits one allowed
+order. A snoop may have passed before or after the fill whose completion is
+whole and before or after the hits waiting at the head of its line, and it
+may find its line in the buffer when the line could have left as a victim,
+for its own maintenance request or for the walker. The first response or data
+beat of the snoop picks the order, and the line's state and data follow
+that order. A SnpRespFwded that fits orders with different data leaves the
+choice to its first CompData beat, or to the next event of its line if that
+comes first. Because a response can leave the cache later than a message
+caused by a later pass, three more orders are accepted: a hit answered after
+a snoop of its line may have been performed ahead of it when the snoop's
+answer is the same either way, a snoop not yet answered may have passed ahead
+of a request of its line that fits only the state after it, and a snoop that
+arrived before its line left for the buffer may have been answered from the
+array when the line still leaves by the same message. The victim way is not predicted: a WriteBackFull or Evict is
+checked to leave a set with no invalid way, from a line that is valid and
+not held, and a set may not be left owing a victim at the end. A
+MakeReadUnique sent after a snoop took the copy of its line is accepted as
+having lost its copy. During a flush the walk must not begin while a request
+or an MSHR is live, no request may be sent after it began, and every line
+must be invalid when the flush reports done.
+
+At the end of a test the model requires that every request was answered,
+every MSHR, buffer entry and snoop retired, and no refused request or victim
+is left over. ``make -f dv/l2/model/model.mk check`` runs a C check of the
+model's tables (the snoopee table for the thirteen opcodes on every state,
+the request and completion tables, retry, victims, buffer crossings, flush
+and the logged errors), in which every wrong answer offered must be caught.
+
+Behavioural home
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Behaviour
+   * - Order
+     - One transaction per line at a time. Requests of the cache and
+       operations of other agents wait in a queue per line, and another
+       agent's operation can be placed ahead of a request already waiting.
+   * - Directory
+     - Lists the cluster as not holding, shared, unique or owner of each
+       line, from the completions it grants and from every snoop response.
+       Memory holds the latest value of each line in the home's order and
+       takes the data of every pass-dirty response.
+   * - Completions
+     - CompData from the home, from a memory node (direct) or from another
+       cluster (forwarded, UD_PD for a ReadUnique at times), and RespSepData
+       with DataSepResp in either order, the data from the home or a memory
+       node. MakeReadUnique gets Comp_UC while the cluster is listed and data
+       otherwise. Beats arrive in either order and flits of different
+       transactions are reordered by random delays.
+   * - Retry
+     - Refuses a first send at a set rate with RetryAck and a random
+       PCrdType, and sends the PCrdGrant later or ahead of the RetryAck.
+   * - Errors
+     - Comp with NDERR for reads and WriteBackFull, CompData or DataSepResp
+       with DERR, a snoop opcode outside the table and forwarding snoops to
+       a shared copy, each at a set rate. The cluster port can reuse a live
+       ID.
+   * - Snoops
+     - Other agents read shared, read unique, read once, clean or write the
+       line, and send the matching snoop, forwarding ones included, also
+       across the cache's own MakeReadUnique, WriteBackFull and Evict.
+       Snoops outside the home's rules go to lines the home does not list,
+       across the cache's own outstanding reads.
+   * - Link
+     - Gives transmit credits at a set rate up to 15 per channel and sends
+       on receive channels only against the credits the cache gave.
+
+At the end of every test the testbench requires ``RHN_L2_STATUS`` to show
+the cache idle with no live slot, MSHR or buffer entry, and the error
+registers to hold what the model predicts, so an error that the test did not
+provoke fails it. When two errors come in the cycle of the first, the record
+depends on the priority of their sources and only VALID and OVERFLOW are
+compared.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Test
+     - Checks
+     - Rule or target covered
+   * - l2_register_reset_values
+     - Every register after reset, an unaligned and an unlisted offset.
+     - Register map
+   * - l2_random
+     - Loads, full and partial Stores and maintenance requests over 48 lines
+       of four sets, with retries, every completion path, other agents'
+       snoops and rare error completions.
+     - all of the specification
+   * - l2_completion_paths
+     - Half the completions separate, many direct and forwarded, no errors.
+     - Completions
+   * - l2_snoop_any_time
+     - Other agents' operations on most cycles, most placed ahead of waiting
+       requests, and snoops outside the home's rules.
+     - Snoops (both tables)
+   * - l2_errors
+     - Error completions of every kind, unknown snoop opcodes, forwards to a
+       shared copy and reused IDs.
+     - Errors, Error log
+   * - l2_reset_traffic
+     - Random traffic cut by three resets, each followed by a request and a
+       snoop offered in the first cycle after reset.
+     - Reset, Access in the first cycle after reset
+   * - l2_first_cycle_after_reset
+     - A request and a snoop offered in the first cycle after reset, then
+       traffic.
+     - Access in the first cycle after reset
+   * - l2_load_parks_on_retried_writeback
+     - One set, Stores and Loads to sixteen lines, every WriteBackFull and
+       Evict refused and granted late.
+     - protocol model counterexample (request parks on its buffered line)
+   * - l2_clean_shared_dirty_gives_up_line
+     - CleanShared on four lines that Stores keep dirty.
+     - protocol model counterexample (CleanShared gives up a dirty line)
+   * - l2_grant_before_retry_ack
+     - Every first send refused, with the PCrdGrant ahead of its RetryAck.
+     - protocol model counterexample (unused-grant count)
+   * - l2_snoop_after_compack_before_fill
+     - Two lines, short completion delays and snoops on most cycles after
+       each CompAck.
+     - protocol model counterexample (CompAck after the fill)
+   * - l2_flush_waits_for_outstanding_miss
+     - A flush while every first send is refused and granted late.
+     - protocol model counterexample (flush drains first)
+   * - l2_mru_loses_copy_keeps_way
+     - Two lines, Stores to shared copies and invalidating snoops placed
+       ahead of the MakeReadUnique.
+     - protocol model counterexample (R kept for MakeReadUnique)
+   * - l2_clean_shared_comp_overtaken_by_snoop
+     - CleanShared with slow Comps and other agents' writes.
+     - protocol model counterexample (Resp of Comp ignored)
+   * - l2_store_after_snp_clean_shared
+     - Stores to two lines while other agents clean them.
+     - protocol model counterexample (CleanShared ordered at the answer)
+   * - l2_hit_latency
+     - Sparse requests, largest hit latency at most 8 cycles.
+     - Load hit target
+   * - l2_hit_rate
+     - Back-to-back hits to one line per set, one response a cycle.
+     - hit rate target
+   * - l2_partial_store_rate
+     - Back-to-back partial Stores to unique lines, one response every two
+       cycles.
+     - partial store target
+   * - l2_hit_under_miss
+     - Hits while 32 misses are outstanding, 0.9 of the rate without misses.
+     - hit under miss target
+   * - l2_miss_latency
+     - Sparse Load misses, request to ReadShared at most 8 cycles.
+     - miss latency target
+   * - l2_miss_stream
+     - Load misses to distinct lines against a fixed 150-cycle home, at least
+       0.192 fills a cycle.
+     - miss stream target
+   * - l2_snoop_latency
+     - Sparse snoops, RXSNP to SnpResp at most 8 cycles.
+     - snoop latency target
+   * - l2_flush_full
+     - A full array of 1,024 sets, a quarter of it dirty, flushed against a
+       home that answers in 30 cycles, within 40,000 cycles.
+     - flush target
+
+Running
+~~~~~~~
+
+``make -f dv/l2/tb/tb.mk TEST=name SEED=n run`` builds the testbench at 64
+and 1,024 sets and runs one test, or every test with ``TEST=all``. Each run
+prints ``PASS`` or ``FAIL`` with its name, and a test listed in
+``dv/tests/cases/known_failing.txt`` reports ``KNOWN FAIL`` or ``XPASS``.
+``+TRACE`` prints every model event. The target fails while the cache's top
+and its file list are missing.
+
+Status
+~~~~~~
+
+The model and its C check build with ``gcc -Wall -Wextra -O2`` and the check
+passes. The tests that fail on the cache are listed in *Known issues*
+(Failing tests).

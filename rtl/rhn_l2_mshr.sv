@@ -53,6 +53,8 @@ module rhn_l2_mshr
     input  logic          wb_alloc_valid_i,
     input  l2_wb_alloc_t  wb_alloc_i,
     input  l2_wb_mask_t   wb_waiting_i,
+    output logic          wb_refused_valid_o,
+    output l2_wb_id_t     wb_refused_id_o,
     output logic          wb_resend_valid_o,
     output l2_wb_resend_t wb_resend_o,
 
@@ -206,6 +208,8 @@ module rhn_l2_mshr
       .wb_alloc_valid_i     (wb_alloc_valid_i),
       .wb_alloc_i           (wb_alloc_i),
       .wb_waiting_i         (wb_waiting_i),
+      .wb_refused_valid_o   (wb_refused_valid_o),
+      .wb_refused_id_o      (wb_refused_id_o),
       .wb_resend_valid_o    (wb_resend_valid_o),
       .wb_resend_o          (wb_resend_o),
       .err_valid_o          (err_new_valid[2]),

@@ -34,6 +34,8 @@ module rhn_l2_mshr_retry
     input  l2_wb_alloc_t  wb_alloc_i,
     // verilator lint_on UNUSEDSIGNAL
     input  l2_wb_mask_t   wb_waiting_i,
+    output logic          wb_refused_valid_o,
+    output l2_wb_id_t     wb_refused_id_o,
     output logic          wb_resend_valid_o,
     output l2_wb_resend_t wb_resend_o,
 
@@ -228,12 +230,18 @@ module rhn_l2_mshr_retry
   assign mshr_grant_valid_o = is_grant && resend_valid && !resend_ref.wb;
   assign mshr_grant_id_o = resend_ref.index;
 
-  // buffer resends
+  // buffer refusals and resends
+  // A refusal is registered like a resend, so the buffer hears of it before any resend
+  // that a later PCrdGrant makes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      wb_refused_valid_o <= 1'b0;
+      wb_refused_id_o <= '0;
       wb_resend_valid_o <= 1'b0;
       wb_resend_o <= '0;
     end else begin
+      wb_refused_valid_o <= is_ack && ack_accept && ack_ref.wb && !resend_now;
+      wb_refused_id_o <= ack_ref.index;
       wb_resend_valid_o <= resend_valid && resend_ref.wb;
       wb_resend_o.wb <= resend_ref.index;
       wb_resend_o.p_crd_type <= resend_now ? retry_i.p_crd_type : wb_p_crd_type_q[resend_ref.index];

@@ -480,12 +480,19 @@ module rhn_l2_pipe_decide
 
   // walker
   assign walk_result_valid_o = valid_i && pass_i.kind inside {L2PassWalkSet, L2PassWalkLine};
-  assign walk_result_o = '{
-          kind: (pass_i.kind == L2PassWalkLine) ? L2WalkLine : L2WalkSet,
-          set: set,
-          valid_ways: lookup_i.valid_ways,
-          retry: walk_retry
-      };
+  // a line pass reports only its own way, and only while that line was still valid
+  always_comb begin
+    walk_result_o = '{
+        kind: L2WalkSet,
+        set: set,
+        valid_ways: lookup_i.valid_ways,
+        retry: walk_retry
+    };
+    if (pass_i.kind == L2PassWalkLine) begin
+      walk_result_o.kind = L2WalkLine;
+      walk_result_o.valid_ways = l2_is_valid(walk_state) ? l2_way_mask_t'(1) << pass_i.way : '0;
+    end
+  end
 
   // errors
   assign err_valid_o = valid_i && answer_snoop && (snoop_error || snoop_resp_err != RespErrOk);

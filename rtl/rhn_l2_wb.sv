@@ -54,6 +54,8 @@ module rhn_l2_wb
     // verilator lint_on UNUSEDSIGNAL
 
     // retry place
+    input  logic          refused_valid_i,
+    input  l2_wb_id_t     refused_id_i,
     input  logic          resend_valid_i,
     input  l2_wb_resend_t resend_i,
     output l2_wb_mask_t   waiting_o,
@@ -448,6 +450,9 @@ module rhn_l2_wb
       if (req_leaving) begin
         entries_q[req_id_q].state <= L2WbSent;
       end
+      if (refused_valid_i && entries_q[refused_id_i].state == L2WbSent) begin
+        entries_q[refused_id_i].state <= L2WbRefused;
+      end
       if (resend_valid_i) begin
         entries_q[resend_i.wb].state       <= L2WbQueued;
         entries_q[resend_i.wb].allow_retry <= 1'b0;
@@ -529,7 +534,9 @@ module rhn_l2_wb
       VictimWriteBack,
       victim_valid_i |-> entries_q[victim_i.wb].kind == L2WbWriteBack && entries_q[victim_i.wb].state != L2WbFree)
   `RHN_ASSERT(VictimBeforeSend, victim_valid_i |-> entries_q[victim_i.wb].state != L2WbData)
-  `RHN_ASSERT(ResendOfSent, resend_valid_i |-> entries_q[resend_i.wb].state == L2WbSent)
+  `RHN_ASSERT(ResendOfSent,
+              resend_valid_i |-> entries_q[resend_i.wb].state inside {L2WbSent, L2WbRefused})
+  `RHN_ASSERT(RefusedWhileSent, refused_valid_i |-> entries_q[refused_id_i].state == L2WbSent)
   `RHN_ASSERT(ReleaseAfterDbid, release_valid_i |-> entries_q[release_id_i].state == L2WbData)
   `RHN_ASSERT(
       SnoopedWriteBack,
@@ -562,6 +569,7 @@ module rhn_l2_wb
   `RHN_ASSERT_KNOWN(TxreqValidKnown, txreq_valid_o)
   `RHN_COVER(AllEntriesLive, live_q == live_count_t'(L2NumWbEntries))
   `RHN_COVER(FreeReportDeferred, data_done_valid && rsp_frees)
+  `RHN_COVER(EntryRefused, refused_valid_i)
 `endif
 
 endmodule

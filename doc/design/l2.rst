@@ -519,7 +519,8 @@ event would wake the slot.
    * - ``walk_result_o``
      - out
      - ``l2_walk_result_t``
-     - Valid ways of a set pass, or retry of a line pass.
+     - Valid ways of a set pass. For a line pass, the bit of its own way
+       while that line was still valid in P3 (0 otherwise), and retry.
    * - ``clear_done_o``
      - out
      - logic
@@ -546,7 +547,11 @@ reads or writes both beats of one line in P4. Store data is placed over the
 line under its byte enables. For a fill the source is the fill buffer line,
 with the answered store merged when the MSHR holds one. For a snoop hit on
 the buffer the line comes from ``rhn_l2_wb`` and the array is not accessed.
-An error command still produces a response, with ``error`` set.
+An error command still produces a response, with ``error`` set. The P5
+outputs come from the macro outputs through the bank select and the merge,
+not from a register, so every receiver takes them straight into a register
+or a RAM write port: ``rhn_l2_req`` into its response register,
+``rhn_l2_snoop`` and ``rhn_l2_wb`` into their line RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -738,10 +743,26 @@ MSHR is queued on its own TXREQ output. A resend of a buffer entry is sent to
      - in
      - ``dat_flit_t``
      - Flit.
+   * - ``wb_alloc_valid_i``
+     - in
+     - logic
+     - P3 buffer allocation, the same as ``rhn_l2_wb`` receives.
+   * - ``wb_alloc_i``
+     - in
+     - ``l2_wb_alloc_t``
+     - Allocation. Gives the home of the entry.
    * - ``wb_waiting_i``
      - in
      - ``l2_wb_mask_t``
      - Buffer entries whose request has been sent and not answered.
+   * - ``wb_refused_valid_o``
+     - out
+     - logic
+     - A buffer entry's RetryAck found no unused grant. Registered.
+   * - ``wb_refused_id_o``
+     - out
+     - ``l2_wb_id_t``
+     - Entry refused.
    * - ``wb_resend_valid_o``
      - out
      - logic
@@ -902,6 +923,14 @@ in I.
      - in
      - ``rsp_flit_t``
      - Flit.
+   * - ``refused_valid_i``
+     - in
+     - logic
+     - An entry was refused and waits for a grant.
+   * - ``refused_id_i``
+     - in
+     - ``l2_wb_id_t``
+     - Entry.
    * - ``resend_valid_i``
      - in
      - logic
@@ -953,6 +982,15 @@ Slots send in the order they were taken.
      - Dir
      - Type
      - Meaning
+   * - ``clear_done_i``
+     - in
+     - logic
+     - Tag clear after reset finished (``clear_done_o`` of ``rhn_l2_pipe``).
+   * - ``rxsnp_enable_o``
+     - out
+     - logic
+     - Registered. RXSNP credits may be given, from the cycle after
+       ``clear_done_i``.
    * - ``rxsnp_valid_i``
      - in
      - logic
@@ -1050,7 +1088,7 @@ snoop flits.
    * - ``rxsnp_enable_i``
      - in
      - logic
-     - Give RXSNP credits (tag clear done).
+     - Give RXSNP credits (``rxsnp_enable_o`` of ``rhn_l2_snoop``).
    * - ``rxsnp_valid_o``
      - out
      - logic
@@ -1119,10 +1157,11 @@ snoop flits.
      - in, in, out
      - logic, ``dat_flit_t``, logic
      - TXDAT (CopyBackWrData) from ``rhn_l2_wb``.
-   * - ``link_up_o``
+   * - ``link_active_o``
      - out
      - logic
-     - The link is up (both signals of the pair high).
+     - The link is up (both signals of the pair high), as the credit
+       modules see it.
    * - ``tx_idle_o``
      - out
      - logic

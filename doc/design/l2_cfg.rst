@@ -161,11 +161,11 @@ the cycle the flush leaves Finish, and a W1C in that same cycle leaves it
 set. ``irq_o`` is a flip-flop loaded with the OR of the enabled status bits,
 so it follows the status by one cycle.
 
-Interfaces left open by the port table
---------------------------------------
+Rules of the neighbours
+-----------------------
 
-The port table of the cluster cache units leaves these points open, and the
-unit takes the following.
+The unit relies on these rules of the other units, which ``rhn_l2_pipe`` and
+``rhn_l2_wb`` keep.
 
 .. list-table::
    :header-rows: 1

@@ -138,10 +138,9 @@ their order because each source offers them in order.
 Ports
 -----
 
-The ports are those of the unit table in *Cluster cache units*, with one
-exception. The table names both the fabric output and the link status
-``link_up_o``. The fabric output keeps the name, and the status is
-``link_active_o``.
+The ports are those of the unit table in *Cluster cache units*. The fabric
+output is ``link_up_o`` and the link status is ``link_active_o``, which
+``rhn_l2_top`` passes to ``RHN_L2_STATUS``.LINK_UP.
 
 Checks
 ------

@@ -211,8 +211,11 @@ to a resend is accepted and logged as ``L2ErrUnexpectedRsp``.
 A buffer entry accepts a RetryAck while its bit of ``wb_waiting_i`` is set,
 it is not on a list and no resend of it is on ``wb_resend_o``. Its home is
 taken at its allocation from ``wb_alloc_i``, and its RetryAck's PCrdType is
-kept for the resend. A resend of a buffer entry is registered and appears on
-``wb_resend_valid_o`` in the next cycle. A resend of an MSHR puts it back in
+kept for the resend. A RetryAck that puts a buffer entry on its home's list
+is reported on ``wb_refused_valid_o`` in the next cycle, so that the buffer
+can log a response that a home sends to the refused entry. A resend of a
+buffer entry is registered as well and appears on ``wb_resend_valid_o`` in the
+next cycle, so the report of a refusal always comes before its resend. A resend of an MSHR puts it back in
 Queued, and it competes for TXREQ as a new request does.
 
 Line compare
@@ -263,11 +266,10 @@ once, at its first error part.
 Ports
 -----
 
-The ports are those of the ``rhn_l2_mshr`` table in *Cluster cache units*,
-with two inputs added, ``wb_alloc_valid_i`` and ``wb_alloc_i``
-(``l2_wb_alloc_t``). They carry the P3 allocation of a buffer entry, the same
-as ``rhn_l2_wb`` receives, because the retry place needs the home of every
-buffer entry and no other port names a buffer entry's line.
+The ports are those of the ``rhn_l2_mshr`` table in *Cluster cache units*.
+``wb_alloc_valid_i`` and ``wb_alloc_i`` carry the P3 allocation of a buffer
+entry, the same as ``rhn_l2_wb`` receives, because the retry place needs the
+home of every buffer entry and no other port names a buffer entry's line.
 
 .. list-table:: Parameters
    :header-rows: 1

@@ -316,7 +316,10 @@ A set pass returns the set's valid ways. A line pass on a way in SC, UC, UD
 or SD allocates a buffer entry (WriteBack when dirty, Evict otherwise),
 writes I and reads a dirty line to the buffer. Without a free entry it
 returns ``retry`` and changes nothing. A line pass on a way in I or R returns
-without a change.
+without a change. The result of a line pass carries in ``valid_ways`` only the
+bit of its own way, set when the way was valid in P3 and clear when a snoop
+has taken the line since the set pass. Every walker pass gets exactly one
+result, in the order the passes were taken.
 
 Clear after reset
 -----------------

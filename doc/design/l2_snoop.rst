@@ -6,9 +6,8 @@ RXSNP receive buffer until their last response flit has been taken by
 ``rhn_l2_link``. It owns eight snoop slots, moves each snoop into the
 pipeline, keeps the P3 answer and the P5 line of each slot, and builds
 SnpResp, SnpRespData, SnpRespFwded and forwarded CompData. The answer itself
-is chosen in P3 of the snoop's pass from the snoopee table, which is the
-module ``rhn_l2_snoop_answer`` that ``rhn_l2_pipe`` instantiates. The rules
-are those of *Rona-HN cluster cache* (sections Snoops, Responses sent, Data
+is chosen in P3 of the snoop's pass from the snoopee table in the decision
+stage of ``rhn_l2_pipe`` (see *rhn_l2_pipe*, Snoops). The rules are those of *Rona-HN cluster cache* (sections Snoops, Responses sent, Data
 sent and Link layer).
 
 .. list-table::
@@ -20,10 +19,6 @@ sent and Link layer).
    * - ``rhn_l2_snoop``
      - RXSNP credit enable, the slot ring, pipe entry, slot results, the
        line RAM, the TXRSP and TXDAT flits of the head slot.
-   * - ``rhn_l2_snoop_answer``
-     - The snoopee table: answer, Resp, FwdState, RespErr, state after,
-       data source and buffer mark of one snoop pass. Combinational, placed
-       in P3 of ``rhn_l2_pipe``.
 
 Slots
 -----
@@ -132,59 +127,18 @@ the cycle its flit is taken, so back-to-back snoops answered without data
 leave at one a cycle. Data answers leave at one every two cycles, the rate of
 TXDAT.
 
-Snoopee table
--------------
-
-``rhn_l2_snoop_answer`` takes the snoop opcode and the P2 lookup of the line:
-a tag hit and its state, whether the way is held by a MakeReadUnique of the
-line, and the buffer match with its kind and mark. It returns the fields of
-``l2_snoop_result_t`` and the effect of the pass.
-
-.. list-table:: Outputs
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Output
-     - Meaning
-   * - ``answer_o``, ``resp_o``, ``fwd_state_o``, ``resp_err_o``
-     - The answer for the slot.
-   * - ``tag_write_o``, ``new_state_o``
-     - State written by the pass. High only for a valid way whose state
-       changes.
-   * - ``data_op_o``
-     - ``L2DataRead`` for a data or forwarded answer from the array,
-       ``L2DataWbRead`` for a buffered WriteBack, ``L2DataNone`` otherwise.
-   * - ``wb_mark_o``
-     - The buffered WriteBack gives its line to this snoop and is marked.
-   * - ``err_code_o``
-     - ``L2ErrSnoopState``, ``L2ErrSnoopOpcode`` or ``L2ErrNone``.
-
-The line is looked for in this order: the array with a valid state, then a
-WriteBack entry not yet snooped, and otherwise the line is in I, R or an
-Evict entry, all answered SnpResp with Resp I and no write. A snooped
-WriteBack entry counts as absent. An opcode outside the thirteen of the
-table is answered with the state kept and NDERR before any other check, and
-changes nothing. A state after of I on a way held by a MakeReadUnique is
-written as R with the tag kept.
-
 Decisions
 ---------
 
 The port table of the pipe gives the snoop decision to ``rhn_l2_pipe``, which
-needs the state after and the data source in P3 as well as the answer. The
-table therefore sits in a module of its own that the pipe instantiates, and
-``rhn_l2_snoop`` only turns the answer into flits. The module has a unit
-build of its own until the pipe is built.
+needs the state after and the data source in P3 as well as the answer, so
+``rhn_l2_snoop`` only turns the answer into flits. The snoopee table is kept
+in the pipe's decision stage alone. There it also sees the pipe's own record
+of buffer entries released or snooped since the line compare, and which MSHRs
+are MakeReadUnique, and it is checked by the pipe's unit testbench.
 
-``l2_mshr_match_t`` carries the held ways of a set but not the opcode of the
-MSHR that holds them, and a way in SC can be held by a MakeReadUnique or by a
-CleanShared, which an invalidating snoop treats differently. The table takes
-``mru_held_i`` as a separate input, and the pipe must derive it from the
-MSHR.
-
-The ports are those of the unit table in *Cluster cache units* with two
-additions. ``clear_done_i`` takes the pipe's ``clear_done_o``, and
-``rxsnp_enable_o`` drives the link's ``rxsnp_enable_i``. The enable is set
+``clear_done_i`` takes the pipe's ``clear_done_o``, and ``rxsnp_enable_o``
+drives the link's ``rxsnp_enable_i``. The enable is set
 from the cycle after the tag clear is done and stays set until reset, and no
 snoop enters the pipeline before it. The unit also has the parameter
 ``ClusterId``, the ``src_id`` of every flit it sends.
@@ -198,6 +152,4 @@ a slot, no snoop before the credit enable, a result only for a live slot
 without one, a line only for a slot whose answer carries data, the line RAM
 output only for the head, and the ring pointers. Cover points mark a full
 ring, a forwarded answer, a stalled TXDAT beat and a result arriving while
-every slot is live. ``rhn_l2_snoop_answer`` checks that data comes from the
-array only for a dirty line or a forward, that a forward and a tag write
-come only from a valid way, and that no answer with NDERR carries data.
+every slot is live.

@@ -47,7 +47,11 @@ unused.
    * - Sent
      - request on the fabric, bit set in ``waiting_o``
      - CompDBIDResp (to Data), Comp with OK for an Evict or Comp with an
-       error (to Free), resend from the retry place (to Queued)
+       error (to Free), refusal (to Refused) or resend (to Queued) from the
+       retry place
+   * - Refused
+     - RetryAck received, waiting for a PCrdGrant
+     - resend from the retry place (to Queued)
    * - Data
      - CompDBIDResp received, send pass and CopyBackWrData to come
      - the free report after the second beat has left
@@ -201,19 +205,22 @@ The ports are those of the unit table in *Cluster cache units*. The unit
 takes the parameters ``ClusterId`` and ``HomeNodeIds`` of ``rhn_l2_top``,
 which the table leaves out, for the source and target of its flits.
 
-A RetryAck is seen only by the retry place, and no port tells the buffer of
-it. An entry therefore stays in Sent from the buffer's view while it is
-refused, and a CompDBIDResp or Comp that a home sends to a refused entry,
-against its own rules, is accepted rather than logged as
-``L2ErrUnexpectedRsp``. A second RetryAck for the entry is logged by the
-retry place.
+A RetryAck is seen only by the retry place. When it puts an entry on its
+home's list, the retry place reports it on ``refused_valid_i`` one cycle after
+the RetryAck, and the entry goes from Sent to Refused. A CompDBIDResp or Comp
+that a home sends to a refused entry, against its own rules, is dropped and
+logged as ``L2ErrUnexpectedRsp``. One that reaches the buffer in the cycle of
+the RetryAck or the next is still taken as if the entry were in Sent. A
+RetryAck that finds an unused grant gives no report, because the resend
+follows at once. A second RetryAck for the entry is logged by the retry place.
 
 Checks
 ------
 
 Concurrent assertions cover the allocation of the offered free entry only,
 the victim line and snoop reads for live WriteBack entries only, the mark set
-once, a resend only of a sent entry, a release only after CompDBIDResp,
+once, a refusal only of a sent entry, a resend only of a sent or refused
+entry, a release only after CompDBIDResp,
 responses in the buffer's TxnID range and never RetryAck, room in every
 queue, one live entry per line, a free report only of a live entry, the live
 count against the entry states, stable offers on TXREQ, TXDAT and the send

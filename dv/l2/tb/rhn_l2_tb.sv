@@ -1,0 +1,514 @@
+module rhn_l2_tb;
+
+  import rhn_pkg::*;
+  import rhn_l2_pkg::*;
+  import rhn_l2_tb_pkg::*;
+
+  parameter int NumSets = 64;
+  localparam int ClusterId = 0;
+  localparam int TxCredits = 15;
+  localparam longint Watchdog = 200000;
+
+  localparam logic [11:0] RegStatus = 12'h004;
+  localparam logic [11:0] RegFlush = 12'h00c;
+  localparam logic [11:0] RegIrqStatus = 12'h044;
+  localparam logic [11:0] RegErrStatus = 12'h050;
+  localparam logic [11:0] RegErrInfo = 12'h054;
+  localparam logic [11:0] RegErrAddrLo = 12'h058;
+  localparam logic [11:0] RegErrAddrHi = 12'h05c;
+
+  logic clk;
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  rhn_l2_tb_if bus (.clk_i(clk));
+
+  rhn_l2_top #(
+    .NumSets(NumSets),
+    .ClusterId(ClusterId),
+    .HomeNodeIds(L2DefaultHomeNodeIds)
+  ) dut (
+    .clk_i(clk),
+    .rst_ni(bus.rst_ni),
+    .psel_i(bus.psel),
+    .penable_i(bus.penable),
+    .pwrite_i(bus.pwrite),
+    .paddr_i(bus.paddr),
+    .pwdata_i(bus.pwdata),
+    .pstrb_i(bus.pstrb),
+    .prdata_o(bus.prdata),
+    .pready_o(bus.pready),
+    .pslverr_o(bus.pslverr),
+    .irq_o(bus.irq),
+    .req_valid_i(bus.req_valid),
+    .req_i(bus.req),
+    .req_ready_o(bus.req_ready),
+    .rsp_valid_o(bus.rsp_valid),
+    .rsp_o(bus.rsp),
+    .link_up_i(bus.link_up_in),
+    .link_up_o(bus.link_up_out),
+    .txreq_valid_o(bus.txreq_valid),
+    .txreq_flit_o(bus.txreq_flit),
+    .txreq_crd_i(bus.txreq_crd),
+    .txrsp_valid_o(bus.txrsp_valid),
+    .txrsp_flit_o(bus.txrsp_flit),
+    .txrsp_crd_i(bus.txrsp_crd),
+    .txdat_valid_o(bus.txdat_valid),
+    .txdat_flit_o(bus.txdat_flit),
+    .txdat_crd_i(bus.txdat_crd),
+    .rxrsp_valid_i(bus.rxrsp_valid),
+    .rxrsp_flit_i(bus.rxrsp_flit),
+    .rxrsp_crd_o(bus.rxrsp_crd),
+    .rxdat_valid_i(bus.rxdat_valid),
+    .rxdat_flit_i(bus.rxdat_flit),
+    .rxdat_crd_o(bus.rxdat_crd),
+    .rxsnp_valid_i(bus.rxsnp_valid),
+    .rxsnp_flit_i(bus.rxsnp_flit),
+    .rxsnp_crd_o(bus.rxsnp_crd)
+  );
+
+  rhn_l2_knobs knobs;
+  rhn_l2_random rng;
+  rhn_l2_home home;
+  rhn_l2_cluster cluster;
+  string test_name;
+  int failures;
+  longint cycle;
+
+  // credits held by each side
+  int txreq_held, txrsp_held, txdat_held;
+  int rxrsp_credits, rxdat_credits, rxsnp_credits;
+
+  // what the testbench drives this cycle, reported when it is on the port
+  bit req_on;
+  l2_req_t req_now;
+  bit rxrsp_on, rxdat_on, rxsnp_on;
+  rsp_flit_t rxrsp_now;
+  dat_flit_t rxdat_now;
+  snp_flit_t rxsnp_now;
+
+  // measurements
+  int hit_latency_max, miss_latency_max, snoop_latency_max;
+  bit hit_measured[L2NumSlots];
+  longint miss_offered[longint];
+  longint snoop_offered[int];
+  longint window_start;
+  bit window_open;
+  int window_responses, window_fills;
+  longint window_first, window_last;
+  longint flush_started, flush_cycles;
+  bit flushed;
+  bit traffic_on;
+
+  function automatic void fail(string message);
+    failures++;
+    if (failures <= 20) $display("TB ERROR: cycle %0d %s", cycle, message);
+  endfunction
+
+  // apb
+  task automatic apb_access(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                            input bit expect_error = 0);
+    bus.cb.psel <= 1'b1;
+    bus.cb.penable <= 1'b0;
+    bus.cb.pwrite <= write;
+    bus.cb.paddr <= addr;
+    bus.cb.pwdata <= wdata;
+    bus.cb.pstrb <= 4'hf;
+    cycle_once();
+    bus.cb.penable <= 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 64; wait_cycles++) begin
+      cycle_once();
+      if (bus.cb.pready) break;
+    end
+    if (!bus.cb.pready) fail($sformatf("APB access at %h never completed", addr));
+    rdata = bus.cb.prdata;
+    if (bus.cb.pslverr != expect_error) fail($sformatf("APB access at %h: pslverr %b", addr, bus.cb.pslverr));
+    bus.cb.psel <= 1'b0;
+    bus.cb.penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] wdata);
+    logic [31:0] unused;
+    apb_access(1'b1, addr, wdata, unused);
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] rdata);
+    apb_access(1'b0, addr, '0, rdata);
+  endtask
+
+  // monitor: outputs of the cache first, because nothing on an input this cycle can reach them
+  function automatic void observe();
+    if (bus.cb.txreq_valid) begin
+      req_flit_t flit = bus.cb.txreq_flit;
+      longint line = longint'(flit.addr) >> 6;
+      txreq_held--;
+      if (flit.addr[5:0] != 0) fail("TXREQ address not line aligned");
+      rhn_l2_dpi_txreq(int'(flit.tgt_id), int'(flit.src_id), int'(flit.txn_id), int'(flit.opcode), line,
+                       int'(flit.order), int'(flit.allow_retry), int'(flit.p_crd_type), int'(flit.exp_comp_ack));
+      home.on_txreq(flit, cycle);
+      if (miss_offered.exists(line)) begin
+        int latency = int'(cycle - miss_offered[line]);
+        if (latency > miss_latency_max) miss_latency_max = latency;
+        miss_offered.delete(line);
+      end
+    end
+    if (bus.cb.txdat_valid) begin
+      dat_flit_t flit = bus.cb.txdat_flit;
+      txdat_held--;
+      rhn_l2_dpi_dat(1, int'(flit.tgt_id), int'(flit.src_id), int'(flit.txn_id), int'(flit.home_nid),
+                     int'(flit.opcode), int'(flit.resp_err), int'(flit.resp), int'(flit.fwd_state), int'(flit.dbid),
+                     int'(flit.data_id), int'(flit.be), flit.data);
+      home.on_txdat(flit);
+    end
+    if (bus.cb.txrsp_valid) begin
+      rsp_flit_t flit = bus.cb.txrsp_flit;
+      txrsp_held--;
+      rhn_l2_dpi_rsp(1, int'(flit.tgt_id), int'(flit.src_id), int'(flit.txn_id), int'(flit.opcode),
+                     int'(flit.resp_err), int'(flit.resp), int'(flit.fwd_state), int'(flit.dbid),
+                     int'(flit.p_crd_type));
+      home.on_txrsp(flit);
+      if (flit.opcode == RspSnpResp && snoop_offered.exists(int'(flit.txn_id))) begin
+        int latency = int'(cycle - snoop_offered[int'(flit.txn_id)]);
+        if (latency > snoop_latency_max) snoop_latency_max = latency;
+      end
+    end
+    if (bus.cb.rsp_valid) begin
+      l2_rsp_t rsp = bus.cb.rsp;
+      int hits = rhn_l2_dpi_count(EvHit);
+      rhn_l2_dpi_response(int'(rsp.id), int'(rsp.error), rsp.data);
+      if (rhn_l2_dpi_count(EvHit) != hits && hit_measured[rsp.id]) begin
+        int latency = int'(cycle - cluster.offered_at[rsp.id]);
+        if (latency > hit_latency_max) hit_latency_max = latency;
+      end
+      cluster.on_response(rsp);
+      if (window_open) begin
+        if (window_responses == 0) window_first = cycle;
+        window_last = cycle;
+        window_responses++;
+      end
+    end
+
+    // inputs that were on the port in this cycle
+    if (req_on && bus.cb.req_ready) begin
+      rhn_l2_dpi_request(int'(req_now.id), int'(req_now.op), longint'(req_now.addr), longint'(req_now.be),
+                         req_now.data);
+      cluster.accepted(req_now);
+      hit_measured[req_now.id] = cluster.alone(req_now);
+      if (req_now.op == L2OpLoad && rhn_l2_dpi_line_state(longint'(req_now.addr)) == 0 && cluster.alone(req_now))
+        miss_offered[longint'(req_now.addr)] = cluster.offered_at[req_now.id];
+      req_on = 0;
+    end
+    if (rxrsp_on) rhn_l2_dpi_rsp(0, int'(rxrsp_now.tgt_id), int'(rxrsp_now.src_id), int'(rxrsp_now.txn_id),
+                                 int'(rxrsp_now.opcode), int'(rxrsp_now.resp_err), int'(rxrsp_now.resp),
+                                 int'(rxrsp_now.fwd_state), int'(rxrsp_now.dbid), int'(rxrsp_now.p_crd_type));
+    if (rxdat_on) begin
+      rhn_l2_dpi_dat(0, int'(rxdat_now.tgt_id), int'(rxdat_now.src_id), int'(rxdat_now.txn_id),
+                     int'(rxdat_now.home_nid), int'(rxdat_now.opcode), int'(rxdat_now.resp_err),
+                     int'(rxdat_now.resp), int'(rxdat_now.fwd_state), int'(rxdat_now.dbid),
+                     int'(rxdat_now.data_id), int'(rxdat_now.be), rxdat_now.data);
+      if (window_open && rxdat_now.data_id == 1) window_fills++;
+    end
+    if (rxsnp_on) begin
+      rhn_l2_dpi_snp(int'(rxsnp_now.tgt_id), int'(rxsnp_now.src_id), int'(rxsnp_now.txn_id),
+                     int'(rxsnp_now.fwd_nid), int'(rxsnp_now.fwd_txn_id), int'(rxsnp_now.opcode),
+                     longint'(rxsnp_now.addr));
+      snoop_offered[int'(rxsnp_now.txn_id)] = cycle;
+    end
+
+    if (bus.cb.rxrsp_crd) rxrsp_credits++;
+    if (bus.cb.rxdat_crd) rxdat_credits++;
+    if (bus.cb.rxsnp_crd) rxsnp_credits++;
+    if (rxrsp_credits > L2RxRspCredits || rxdat_credits > L2RxDatCredits || rxsnp_credits > L2RxSnpCredits)
+      fail($sformatf("receive credits above the buffer size (%0d %0d %0d)", rxrsp_credits, rxdat_credits,
+                     rxsnp_credits));
+    if (txreq_held < 0 || txrsp_held < 0 || txdat_held < 0) begin
+      fail("a flit left without a credit");
+      if (txreq_held < 0) txreq_held = 0;
+      if (txrsp_held < 0) txrsp_held = 0;
+      if (txdat_held < 0) txdat_held = 0;
+    end
+  endfunction
+
+  // drive the next cycle
+  function automatic void drive();
+    rsp_flit_t rsp_flit;
+    dat_flit_t dat_flit;
+    snp_flit_t snp_flit;
+
+    home.active = traffic_on;
+    home.step(cycle);
+
+    bus.cb.txreq_crd <= 1'b0;
+    bus.cb.txrsp_crd <= 1'b0;
+    bus.cb.txdat_crd <= 1'b0;
+    if (bus.cb.link_up_out) begin
+      if (txreq_held < TxCredits && rng.chance(knobs.tx_credit_pct)) begin
+        bus.cb.txreq_crd <= 1'b1;
+        txreq_held++;
+      end
+      if (txrsp_held < TxCredits && rng.chance(knobs.tx_credit_pct)) begin
+        bus.cb.txrsp_crd <= 1'b1;
+        txrsp_held++;
+      end
+      if (txdat_held < TxCredits && rng.chance(knobs.tx_credit_pct)) begin
+        bus.cb.txdat_crd <= 1'b1;
+        txdat_held++;
+      end
+    end
+
+    rxrsp_on = rxrsp_credits > 0 && home.pop_rsp(cycle, rsp_flit);
+    rxdat_on = rxdat_credits > 0 && home.pop_dat(cycle, dat_flit);
+    rxsnp_on = rxsnp_credits > 0 && home.pop_snp(cycle, snp_flit);
+    if (rxrsp_on) begin
+      rxrsp_credits--;
+      rxrsp_now = rsp_flit;
+    end
+    if (rxdat_on) begin
+      rxdat_credits--;
+      rxdat_now = dat_flit;
+    end
+    if (rxsnp_on) begin
+      rxsnp_credits--;
+      rxsnp_now = snp_flit;
+    end
+    bus.cb.rxrsp_valid <= rxrsp_on;
+    bus.cb.rxrsp_flit <= rxrsp_now;
+    bus.cb.rxdat_valid <= rxdat_on;
+    bus.cb.rxdat_flit <= rxdat_now;
+    bus.cb.rxsnp_valid <= rxsnp_on;
+    bus.cb.rxsnp_flit <= rxsnp_now;
+
+    // the request stays on the port until it is taken
+    if (!req_on && traffic_on && cluster.next_request(req_now)) begin
+      req_on = 1;
+      cluster.offered_at[req_now.id] = cycle + 1;
+    end
+    bus.cb.req_valid <= req_on;
+    bus.cb.req <= req_now;
+  endfunction
+
+  task automatic cycle_once();
+    @(bus.cb);
+    cycle++;
+    rhn_l2_dpi_cycle(cycle);
+    observe();
+    drive();
+  endtask
+
+  task automatic reset_cache(bit offer_first_cycle);
+    bus.cb.rst_ni <= 1'b0;
+    bus.cb.req_valid <= 1'b0;
+    bus.cb.rxrsp_valid <= 1'b0;
+    bus.cb.rxdat_valid <= 1'b0;
+    bus.cb.rxsnp_valid <= 1'b0;
+    bus.cb.link_up_in <= 1'b0;
+    bus.cb.psel <= 1'b0;
+    bus.cb.penable <= 1'b0;
+    repeat (4) @(bus.cb);
+    if (bus.cb.req_ready || bus.cb.link_up_out || bus.cb.rsp_valid || bus.cb.txreq_valid || bus.cb.txrsp_valid ||
+        bus.cb.txdat_valid || bus.cb.rxrsp_crd || bus.cb.rxdat_crd || bus.cb.rxsnp_crd)
+      fail("an output is active in reset");
+    rhn_l2_dpi_reset();
+    home.clear();
+    cluster.clear();
+    req_on = 0;
+    rxrsp_on = 0;
+    rxdat_on = 0;
+    rxsnp_on = 0;
+    txreq_held = 0;
+    txrsp_held = 0;
+    txdat_held = 0;
+    rxrsp_credits = 0;
+    rxdat_credits = 0;
+    rxsnp_credits = 0;
+    miss_offered.delete();
+    snoop_offered.delete();
+    bus.cb.rst_ni <= 1'b1;
+
+    // a request and a snoop in the first cycle after reset, neither of which may be taken
+    if (offer_first_cycle) begin
+      l2_req_t early;
+      snp_flit_t early_snoop;
+      early = '0;
+      early.addr = line_addr_t'(home.pick_line());
+      early_snoop = '0;
+      early_snoop.src_id = node_id_t'(home.home_of(longint'(early.addr)));
+      early_snoop.txn_id = txn_id_t'(255);
+      early_snoop.opcode = SnpUnique;
+      early_snoop.addr = early.addr;
+      bus.cb.req_valid <= 1'b1;
+      bus.cb.req <= early;
+      bus.cb.rxsnp_valid <= 1'b1;
+      bus.cb.rxsnp_flit <= early_snoop;
+      @(bus.cb);
+      if (bus.cb.req_ready) fail("request taken in the first cycle after reset");
+      bus.cb.req_valid <= 1'b0;
+      bus.cb.rxsnp_valid <= 1'b0;
+    end
+
+    bus.cb.link_up_in <= 1'b1;
+    repeat (8) @(bus.cb);
+    if (!bus.cb.link_up_out) fail("link_up_o is low four cycles after reset");
+  endtask
+
+  task automatic flush();
+    logic [31:0] status;
+    rhn_l2_dpi_flush_start();
+    flushed = 1;
+    flush_started = cycle;
+    apb_write(RegFlush, 32'h1);
+    do begin
+      repeat (16) cycle_once();
+      apb_read(RegStatus, status);
+    end while (status[1] && cycle - flush_started < Watchdog);
+    flush_cycles = cycle - flush_started;
+    if (status[1]) fail("flush never ended");
+    rhn_l2_dpi_flush_done();
+    apb_read(RegIrqStatus, status);
+    if (!status[1]) fail("FLUSH_DONE not set after a flush");
+    apb_write(RegIrqStatus, 32'h2);
+  endtask
+
+  task automatic drain();
+    longint start = cycle;
+    traffic_on = 0;
+    while ((!cluster.idle() || !home.idle() || rhn_l2_dpi_live() != 0) && cycle - start < Watchdog) cycle_once();
+    if (cycle - start >= Watchdog) fail("traffic did not drain");
+  endtask
+
+  // the error log must hold exactly what the model predicts
+  task automatic check_error_log();
+    int valid, overflow, code, node, txn_id, id, count, same_cycle;
+    longint line;
+    logic [31:0] status, info, addr_lo, addr_hi;
+    rhn_l2_dpi_err_log(valid, overflow, code, node, txn_id, id, line, count, same_cycle);
+    apb_read(RegErrStatus, status);
+    apb_read(RegErrInfo, info);
+    apb_read(RegErrAddrLo, addr_lo);
+    apb_read(RegErrAddrHi, addr_hi);
+    if (status[0] != valid[0] || (valid != 0 && status[1] != overflow[0]) ||
+        (valid != 0 && same_cycle == 0 && int'(status[7:4]) != code))
+      fail($sformatf("error log %h, model predicts valid %0d overflow %0d code %0d", status, valid, overflow, code));
+    if (valid != 0 && count == 1 && (int'(info[6:0]) != node || int'(info[15:8]) != txn_id ||
+                                     int'(info[21:16]) != id || {addr_hi[15:0], addr_lo[31:6]} != line[41:0]))
+      fail($sformatf("error info %h address %h_%h, model predicts node %0d txn %0d id %0d line %h", info, addr_hi,
+                     addr_lo, node, txn_id, id, line));
+  endtask
+
+  // reset values of the register map at this build's size
+  task automatic check_reset_values();
+    logic [31:0] value;
+    logic [31:0] id_expected = {4'd1, 4'd0, 8'd0, 4'd3, 4'($clog2(NumSets)), 4'd0, 4'(ClusterId)};
+    logic [11:0] offsets[9] = '{12'h000, 12'h008, 12'h010, 12'h040, 12'h044, 12'h050, 12'h054, 12'h058, 12'h05c};
+    apb_read(12'h000, value);
+    if (value != id_expected) fail($sformatf("RHN_L2_ID %h, expected %h", value, id_expected));
+    for (int i = 1; i < 9; i++) begin
+      apb_read(offsets[i], value);
+      if (value != 0) fail($sformatf("register %h reads %h after reset", offsets[i], value));
+    end
+    apb_read(12'h00c, value);
+    if (value != 0) fail("RHN_L2_FLUSH does not read 0");
+    apb_access(1'b0, 12'h002, '0, value, 1'b1);
+    if (value != 0) fail("an unaligned read returns data");
+    apb_access(1'b0, 12'h0f0, '0, value, 1'b1);
+    if (value != 0) fail("a read of an unlisted offset returns data");
+  endtask
+
+  // an idle cache reports no live slot, MSHR or buffer entry
+  task automatic check_idle();
+    logic [31:0] status;
+    repeat (4) cycle_once();
+    apb_read(RegStatus, status);
+    if (!status[0] || status[14:8] != 0 || status[21:16] != 0 || status[29:24] != 0 || !status[3])
+      fail($sformatf("RHN_L2_STATUS %h after the traffic drained", status));
+  endtask
+
+  task automatic check_targets();
+    real rate;
+    case (test_name)
+      "l2_hit_latency": if (hit_latency_max > HitLatencyMax) fail($sformatf("hit latency %0d", hit_latency_max));
+      "l2_miss_latency": if (miss_latency_max > MissLatencyMax) fail($sformatf("miss latency %0d", miss_latency_max));
+      "l2_snoop_latency":
+      if (snoop_latency_max > SnoopLatencyMax) fail($sformatf("snoop latency %0d", snoop_latency_max));
+      "l2_hit_rate": begin
+        rate = real'(window_responses - 1) / real'(window_last - window_first);
+        $display("l2_hit_rate: %0.3f responses a cycle", rate);
+        if (rate < 1.0) fail("hit rate below one a cycle");
+      end
+      "l2_partial_store_rate": begin
+        rate = real'(window_responses - 1) / real'(window_last - window_first);
+        $display("l2_partial_store_rate: %0.3f responses a cycle", rate);
+        if (rate < 0.5) fail("partial store rate below one every two cycles");
+      end
+      "l2_miss_stream": begin
+        rate = real'(window_fills) / real'(window_last - window_start);
+        $display("l2_miss_stream: %0.3f fills a cycle", rate);
+        if (rate < MissStreamFills) fail("miss stream below target");
+      end
+      "l2_flush_full": begin
+        $display("l2_flush_full: %0d cycles", flush_cycles);
+        if (flush_cycles > longint'(FlushCyclesMax)) fail("flush slower than target");
+      end
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    static int seed = 1;
+    static int resets_done = 0;
+    knobs = new();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "l2_random";
+    void'($value$plusargs("SEED=%d", seed));
+    if (!configure(test_name, knobs)) begin
+      $display("FAIL %s: unknown test", test_name);
+      $finish;
+    end
+    if (test_name == "l2_hit_under_miss") begin
+      $display("FAIL %s: the measurement of hits under 32 misses is not written yet", test_name);
+      $finish;
+    end
+    rng = new(seed);
+    home = new(knobs, rng, ClusterId, NumSets);
+    cluster = new(knobs, rng, home);
+    rhn_l2_dpi_init(NumSets, ClusterId, longint'(L2DefaultHomeNodeIds), $test$plusargs("TRACE"));
+    window_start = -1;
+
+    reset_cache(test_name == "l2_first_cycle_after_reset");
+    if (test_name == "l2_register_reset_values") check_reset_values();
+    traffic_on = 1;
+    while (cluster.issued < knobs.requests && cycle < Watchdog * 4) begin
+      cycle_once();
+      if (!window_open && window_start < 0 && cluster.issued >= knobs.requests / 4) begin
+        window_start = cycle;
+        window_open = 1;
+      end
+      if (knobs.flush_at >= 0 && cluster.issued >= knobs.flush_at && !flushed) begin
+        traffic_on = 0;
+        flush();
+        traffic_on = 1;
+      end
+      if (resets_done < knobs.resets && cluster.issued >= (resets_done + 1) * knobs.requests / (knobs.resets + 1)) begin
+        resets_done++;
+        reset_cache(1);
+      end
+    end
+    window_open = 0;
+    drain();
+    if (knobs.flush_at >= 0 && !flushed) flush();
+
+    check_idle();
+    check_error_log();
+    check_targets();
+    failures += rhn_l2_dpi_final_check() + home.failures;
+    $display("hits %0d fills %0d error fills %0d snoops %0d forwarded %0d buffered %0d victims %0d retries %0d early grants %0d lost copies %0d reordered %0d outside rules %0d injected errors %0d",
+             rhn_l2_dpi_count(EvHit), rhn_l2_dpi_count(EvFill), rhn_l2_dpi_count(EvErrorFill),
+             rhn_l2_dpi_count(EvSnoop), rhn_l2_dpi_count(EvSnoopFwd), rhn_l2_dpi_count(EvSnoopWb),
+             rhn_l2_dpi_count(EvVictim), rhn_l2_dpi_count(EvRetry), rhn_l2_dpi_count(EvEarlyGrant),
+             rhn_l2_dpi_count(EvMruLost), rhn_l2_dpi_count(EvSnoopReorder), home.outside_rules,
+             home.injected_errors);
+    if (failures == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, failures);
+    $finish;
+  end
+
+endmodule

@@ -1,3 +1,0 @@
--f rtl/rhn_lib.f
-rtl/rhn_l2_pkg.sv
-rtl/rhn_l2_snoop_answer.sv

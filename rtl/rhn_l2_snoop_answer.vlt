@@ -1,5 +1,0 @@
-`verilator_config
-
-// the unit build takes the whole home and cache packages, of which the snoopee table uses a part
-lint_off -rule UNUSEDPARAM -file "*rtl/rhn_pkg.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/rhn_l2_pkg.sv"

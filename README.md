@@ -82,10 +82,11 @@ the commits after them, differ only in documents and layout scripts that CI does
 
 | command | does |
 |---|---|
-| make lint | Verilator -Wall and slang on both tops and on each cluster cache unit alone |
-| make elab | Yosys reads both tops and the cluster cache units: no latch, loop, undriven or multiply driven net |
+| make lint | Verilator -Wall and slang on both tops, the cluster cache top and each cluster cache unit alone |
+| make elab | Yosys reads both tops, the cluster cache top and its units: no latch, loop, undriven or multiply driven net |
 | make test VARIANT=dmt SEED=7 | unit testbenches and every top-level test of the dmt variant, `JOBS` at a time |
 | make test VARIANT=axi TEST=name | one top-level test against `rhn_top_axi` and its AXI4 memory model |
+| make test BLOCK=l2 [TEST=name] | the cluster cache's top-level tests, or one of them |
 | make formal | SymbiYosys proofs at reduced sizes, then the same properties as SVA under Verilator |
 | make mutants | the 30 planted faults on one schema copy of the RTL per testbench |
 | make coverage | line, branch and cover-point coverage over both variants' top-level tests |
@@ -214,8 +215,9 @@ Its eight units (`rhn_l2_req`, `rhn_l2_pipe`, `rhn_l2_data`, `rhn_l2_mshr`, `rhn
 `rhn_l2_link`, `rhn_l2_cfg`) are written and each passes `make lint` and `make elab` alone. The pipeline has a
 unit testbench of its own with a reference model written from the specification (`make unit UNIT=l2_pipe`,
 part of `make test`): 19 of its 21 tests pass at 64 and 1,024 sets, and the two that fail are listed in
-doc/known_issues.rst. The units are not yet joined in `rhn_l2_top`, the cache's reference model and testbench
-are not built, and no target of the cache has been measured.
+doc/known_issues.rst. The units are joined in `rhn_l2_top`, which runs under a top-level testbench with a
+behavioural home and a C reference model written from the specification (`make test BLOCK=l2`, also part of
+`make test`). The tests that fail, and the targets they miss, are listed in doc/known_issues.rst.
 
 | figure | result | make target |
 |---|---|---|
