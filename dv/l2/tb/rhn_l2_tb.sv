@@ -77,6 +77,7 @@ module rhn_l2_tb;
 
   // credits held by each side
   int txreq_held, txrsp_held, txdat_held;
+  bit link_up;
   int rxrsp_credits, rxdat_credits, rxsnp_credits;
 
   // what the testbench drives this cycle, reported when it is on the port
@@ -241,7 +242,7 @@ module rhn_l2_tb;
     bus.cb.txreq_crd <= 1'b0;
     bus.cb.txrsp_crd <= 1'b0;
     bus.cb.txdat_crd <= 1'b0;
-    if (bus.cb.link_up_out) begin
+    if (bus.cb.link_up_out && link_up) begin
       if (txreq_held < TxCredits && rng.chance(knobs.tx_credit_pct)) begin
         bus.cb.txreq_crd <= 1'b1;
         txreq_held++;
@@ -295,8 +296,13 @@ module rhn_l2_tb;
     drive();
   endtask
 
+  // credit pulses stop with the link, because the cache counts one credit for every cycle a pulse is high
   task automatic reset_cache(bit offer_first_cycle);
+    link_up = 0;
     bus.cb.rst_ni <= 1'b0;
+    bus.cb.txreq_crd <= 1'b0;
+    bus.cb.txrsp_crd <= 1'b0;
+    bus.cb.txdat_crd <= 1'b0;
     bus.cb.req_valid <= 1'b0;
     bus.cb.rxrsp_valid <= 1'b0;
     bus.cb.rxdat_valid <= 1'b0;
@@ -346,8 +352,10 @@ module rhn_l2_tb;
       bus.cb.rxsnp_valid <= 1'b0;
     end
 
+    // credits given while the link comes up are counted by the monitor
     bus.cb.link_up_in <= 1'b1;
-    repeat (8) @(bus.cb);
+    link_up = 1;
+    repeat (8) cycle_once();
     if (!bus.cb.link_up_out) fail("link_up_o is low four cycles after reset");
   endtask
 
