@@ -284,7 +284,8 @@ Behavioural home
        with DataSepResp in either order, the data from the home or a memory
        node. MakeReadUnique gets Comp_UC while the cluster is listed and data
        otherwise. Beats arrive in either order and flits of different
-       transactions are reordered by random delays.
+       transactions are reordered by random delays. CompDBIDResp and the
+       Comp of an Evict can have a delay range of their own.
    * - Retry
      - Refuses a first send at a set rate with RetryAck and a random
        PCrdType, and sends the PCrdGrant later or ahead of the RetryAck.
@@ -298,10 +299,16 @@ Behavioural home
        line, and send the matching snoop, forwarding ones included, also
        across the cache's own MakeReadUnique, WriteBackFull and Evict.
        Snoops outside the home's rules go to lines the home does not list,
-       across the cache's own outstanding reads.
+       across the cache's own outstanding reads. A test can also send a
+       SnpOnce with a read completion, due between two cycles before its
+       first flit and eight after it, so that it meets the fill. SnpOnce
+       leaves every state as it was and the directory stays right.
    * - Link
-     - Gives transmit credits at a set rate up to 15 per channel and sends
-       on receive channels only against the credits the cache gave.
+     - Gives transmit credits at a set rate up to 15 per channel, only while
+       the link is up, and sends on receive channels only against the
+       credits the cache gave. Credit pulses are dropped when the cache is
+       reset, because the cache counts a credit for every cycle a pulse is
+       high.
 
 At the end of every test the testbench requires ``RHN_L2_STATUS`` to show
 the cache idle with no live slot, MSHR or buffer entry, and the error
@@ -310,8 +317,56 @@ provoke fails it. When two errors come in the cycle of the first, the record
 depends on the priority of their sources and only VALID and OVERFLOW are
 compared.
 
+Port assertions
+~~~~~~~~~~~~~~~
+
+Concurrent assertions on every port run in every test (``rhn_l2_tb_sva``).
+A failure is counted as a test error. Reset here means ``rst_ni`` low and the
+two cycles after it rises.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Holds
+   * - OutputsQuietInReset
+     - In reset, ``req_ready_o``, ``rsp_valid_o``, every transmit valid and
+       credit output, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low, and
+       ``link_up_o`` is low while ``rst_ni`` is low.
+   * - NoFlitWhileLinkDown, NoCreditWhileLinkDown
+     - A flit or credit leaves only while ``link_up_o`` is high and
+       ``link_up_i`` is high in that cycle or one of the two before.
+   * - TxreqFlitHasCredit, TxrspFlitHasCredit, TxdatFlitHasCredit
+     - A flit leaves only against a credit pulsed at least three cycles
+       earlier and not yet used.
+   * - TxCreditsAtMostFifteen
+     - The testbench never gives a transmit channel more than 15 credits.
+   * - RxCreditsWithinBuffers
+     - The cache never has more than 8 credits out on RXRSP, RXDAT or RXSNP.
+   * - RxrspFlitHasCredit, RxdatFlitHasCredit, RxsnpFlitHasCredit
+     - The testbench sends a flit only against a credit of the cache.
+   * - TxreqTxnIdInRange
+     - WriteBackFull and Evict use TxnIDs 64 to 95, every other request 0
+       to 31.
+   * - SnoopResponseNamesLiveSnoop, SnoopDataNamesLiveSnoop
+     - SnpResp, SnpRespFwded and SnpRespData name a snoop received and not
+       yet answered.
+   * - RequestHeldUntilTaken
+     - A cluster request stays valid and unchanged until it is taken.
+   * - ResponseForLiveId
+     - A cluster response names an ID that was taken and not yet answered.
+   * - ApbReadyInAccess, ApbHeldUntilReady
+     - ``pready_o`` comes only in an access phase, and the testbench holds
+       select, address, direction and data until it does.
+
 Tests
 ~~~~~
+
+Every run prints a summary line with the model's event counts and the
+testbench's own (resets with traffic live, requests offered in the first
+cycle after reset). A directed test names the counts that show its situation
+and fails when one of them is lower than it needs.
 
 .. list-table::
    :header-rows: 1
@@ -340,12 +395,14 @@ Tests
        shared copy and reused IDs.
      - Errors, Error log
    * - l2_reset_traffic
-     - Random traffic cut by three resets, each followed by a request and a
-       snoop offered in the first cycle after reset.
+     - Random traffic cut by three resets while transactions are live, each
+       after HOLD is set and followed by a request, a snoop and an APB read
+       of ``RHN_L2_CTRL`` set up in the first cycle after reset. The read
+       must return 0.
      - Reset, Access in the first cycle after reset
    * - l2_first_cycle_after_reset
-     - A request and a snoop offered in the first cycle after reset, then
-       traffic.
+     - A request, a snoop and an APB read set up in the first cycle after
+       the first reset and after one more in mid-traffic.
      - Access in the first cycle after reset
    * - l2_load_parks_on_retried_writeback
      - One set, Stores and Loads to sixteen lines, every WriteBackFull and
@@ -385,7 +442,11 @@ Tests
        cycles.
      - partial store target
    * - l2_hit_under_miss
-     - Hits while 32 misses are outstanding, 0.9 of the rate without misses.
+     - Loads to one line of every set are warmed, then 512 of them are
+       measured alone. Thirty-two Load misses are then held by the home for
+       4,000 cycles and the 512 Loads are measured again. Both rates run
+       from the first to the last response, and all 32 MSHRs must still be
+       live at the end.
      - hit under miss target
    * - l2_miss_latency
      - Sparse Load misses, request to ReadShared at most 8 cycles.
@@ -399,8 +460,108 @@ Tests
      - snoop latency target
    * - l2_flush_full
      - A full array of 1,024 sets, a quarter of it dirty, flushed against a
-       home that answers in 30 cycles, within 40,000 cycles.
+       home that answers in 30 cycles, within 40,000 cycles. The cycles from
+       the write of START to FLUSH_BUSY clear are printed.
      - flush target
+   * - l2_snoop_crosses_fill
+     - Three lines per set, short completion delays, and a SnpOnce with most
+       read completions.
+     - Snoop meeting an outstanding transaction (completion received before
+       the fill pass)
+   * - l2_forward_to_evicted_line
+     - One set of twelve lines, mostly Stores, and other agents' operations
+       placed ahead of the cache's WriteBackFull and Evict, with slow
+       buffer answers.
+     - Snoop meeting an outstanding transaction (buffer), forwarding
+       snoops
+   * - l2_all_ways_reserved
+     - Load misses to sixteen lines of one set with 100 to 200 cycle
+       completions.
+     - resources (every way of a set in R)
+   * - l2_all_mshrs_busy
+     - Back-to-back misses to 256 lines with 200 to 300 cycle completions.
+     - resources (no free MSHR)
+   * - l2_all_slots_live
+     - Back-to-back requests to eight lines with 200 to 300 cycle
+       completions, so that every ID is live.
+     - Cluster port (64 slots), per-line order
+   * - l2_buffer_full
+     - Full-line Stores over every set, so that misses evict dirty lines,
+       with WriteBackFull answered after 300 to 400 cycles.
+     - resources (buffer full), Writebacks and evictions
+   * - l2_flush_under_snoops
+     - A flush in mid-traffic while other agents keep snooping.
+     - Flush (snoops go ahead of the walker)
+   * - l2_flush_with_make_read_unique
+     - Loads and Stores to three lines per set with slow completions. The
+       flush starts while a MakeReadUnique is outstanding.
+     - Flush (accepted requests drain first)
+
+Situations
+~~~~~~~~~~
+
+Each situation below is shown by the summary count named, which its test
+requires to be at least 1, except where a figure is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Situation
+     - Test
+     - Count
+   * - A snoop crossing a fill (completion received, CompAck not sent)
+     - l2_snoop_crosses_fill
+     - snoops_on_fill, at least 5
+   * - A snoop crossing a WriteBackFull, also one that was refused
+     - l2_load_parks_on_retried_writeback
+     - buffered, snoops_on_retried_buffer
+   * - MakeReadUnique losing its copy to a racing ReadUnique (SnpUnique)
+     - l2_mru_loses_copy_keeps_way
+     - lost_copies, lost_to_snp_unique
+   * - A forwarding snoop to a line being evicted
+     - l2_forward_to_evicted_line
+     - forwards_to_buffer
+   * - Every way of a set reserved
+     - l2_all_ways_reserved
+     - sets_reserved
+   * - All 32 MSHRs busy
+     - l2_all_mshrs_busy
+     - mshrs_full
+   * - The buffer full (32 entries)
+     - l2_buffer_full
+     - buffer_full
+   * - 64 requests outstanding
+     - l2_all_slots_live
+     - slots_full
+   * - A flush under snoop traffic
+     - l2_flush_under_snoops
+     - snoops_in_flush
+   * - Reset of the cache in mid-traffic
+     - l2_reset_traffic
+     - resets_in_traffic, 3
+   * - An access in the first cycle after reset
+     - l2_first_cycle_after_reset, l2_reset_traffic
+     - first_cycle_offers, 2 and 3
+   * - C1: Load and Store to a line whose WriteBackFull is retried
+     - l2_load_parks_on_retried_writeback
+     - waits_on_retried_buffer
+   * - C1: CleanShared on a dirty line gives up the line
+     - l2_clean_shared_dirty_gives_up_line
+     - clean_shared_dirty
+   * - C2: PCrdGrant ahead of its RetryAck
+     - l2_grant_before_retry_ack
+     - early_grants
+   * - C3: buffer sized for the miss stream and the flush
+     - l2_miss_stream, l2_flush_full
+     - the printed figures
+   * - C4: hits while 32 misses are outstanding
+     - l2_hit_under_miss
+     - the printed ratio
+   * - C5: a flush with accepted requests and an outstanding
+       MakeReadUnique
+     - l2_flush_waits_for_outstanding_miss, l2_flush_with_make_read_unique
+     - flush_drains, flush_over_make_read_unique
 
 Running
 ~~~~~~~

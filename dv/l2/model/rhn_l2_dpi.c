@@ -149,6 +149,8 @@ int rhn_l2_dpi_mshrs_live(void) { return l2m_mshrs_live(); }
 
 int rhn_l2_dpi_wb_live(void) { return l2m_wb_live(); }
 
+int rhn_l2_dpi_mshrs_live_opcode(int opcode) { return l2m_mshrs_live_opcode(opcode); }
+
 int rhn_l2_dpi_final_check(void) { return l2m_final_check(); }
 
 int rhn_l2_dpi_errors(void) { return l2m_errors(); }

@@ -78,7 +78,7 @@ typedef struct {
 static l2m_cfg_t cfg;
 static int set_bits;
 static line_t *lines;
-static int *set_used, *set_owed, *set_ahead;
+static int *set_used, *set_owed, *set_ahead, *set_reserved;
 static slot_t slots[L2M_SLOTS];
 static mshr_t mshrs[L2M_MSHRS];
 static wb_t wbs[L2M_WB];
@@ -94,6 +94,7 @@ static long counts[L2M_EV_COUNT];
 static long events;
 
 static void settle_line(uint64_t addr, const snoop_t *except);
+static int nothing_received(const mshr_t *mshr);
 static void array_answer(int opcode, int state, answer_t *answer);
 
 static void fail(const char *format, ...) {
@@ -175,6 +176,8 @@ static void set_state(line_t *line, int state) {
   int set = set_of(line->addr);
   if (line->state != L2M_I && state == L2M_I) set_used[set]--;
   if (line->state == L2M_I && state != L2M_I) set_used[set]++;
+  if (line->state == L2M_R && state != L2M_R) set_reserved[set]--;
+  if (line->state != L2M_R && state == L2M_R && ++set_reserved[set] == L2M_WAYS) counts[L2M_EV_SET_RESERVED]++;
   line->state = state;
 }
 
@@ -205,10 +208,12 @@ void l2m_init(const l2m_cfg_t *config) {
   free(set_used);
   free(set_owed);
   free(set_ahead);
+  free(set_reserved);
   lines = (line_t *)calloc(MAP_SIZE, sizeof(line_t));
   set_used = (int *)calloc((size_t)cfg.num_sets, sizeof(int));
   set_owed = (int *)calloc((size_t)cfg.num_sets, sizeof(int));
   set_ahead = (int *)calloc((size_t)cfg.num_sets, sizeof(int));
+  set_reserved = (int *)calloc((size_t)cfg.num_sets, sizeof(int));
   errors = 0;
   memset(counts, 0, sizeof(counts));
   l2m_reset();
@@ -221,6 +226,7 @@ void l2m_reset(void) {
   memset(set_used, 0, (size_t)cfg.num_sets * sizeof(int));
   memset(set_owed, 0, (size_t)cfg.num_sets * sizeof(int));
   memset(set_ahead, 0, (size_t)cfg.num_sets * sizeof(int));
+  memset(set_reserved, 0, (size_t)cfg.num_sets * sizeof(int));
   memset(slots, 0, sizeof(slots));
   memset(mshrs, 0, sizeof(mshrs));
   memset(wbs, 0, sizeof(wbs));
@@ -254,6 +260,9 @@ void l2m_request(int id, int op, uint64_t addr, uint64_t be, const uint8_t *data
   if (line->tail >= 0) slots[line->tail].next = id;
   else line->head = id;
   line->tail = id;
+  if (l2m_slots_live() == L2M_SLOTS) counts[L2M_EV_SLOTS_FULL]++;
+  if (line->wb >= 0 && (wbs[line->wb].phase == PH_REFUSED || wbs[line->wb].phase == PH_GRANTED || wbs[line->wb].resent))
+    counts[L2M_EV_WB_RETRIED_WAIT]++;
   trace("request %d op %d line %llx", id, op, (unsigned long long)addr);
 }
 
@@ -632,6 +641,15 @@ static void commit_snoop(snoop_t *snoop, const candidate_t *chosen, const candid
   int i;
   const answer_t *answer = &chosen->answer;
 
+  /* situations the directed tests must show */
+  if (line->mshr >= 0 && !nothing_received(&mshrs[line->mshr])) counts[L2M_EV_SNOOP_FILL]++;
+  if (flush_active) counts[L2M_EV_FLUSH_SNOOP]++;
+  if (forwarding(snoop->snp.opcode) && (answer->from_wb || chosen->victim || chosen->before_leave))
+    counts[L2M_EV_SNOOP_FWD_WB]++;
+  if (answer->from_wb && line->wb >= 0 &&
+      (wbs[line->wb].phase == PH_REFUSED || wbs[line->wb].phase == PH_GRANTED || wbs[line->wb].resent))
+    counts[L2M_EV_SNOOP_WB_RETRIED]++;
+
   /* a victim that left before the snoop can give the same answer as the array, and its message tells later */
   if (!chosen->victim && alternative) {
     line->victim_alt = 1;
@@ -694,6 +712,7 @@ static void commit_snoop(snoop_t *snoop, const candidate_t *chosen, const candid
     mshrs[line->mshr].lost = 1;
     set_state(line, L2M_R);
     counts[L2M_EV_MRU_LOST]++;
+    if (snoop->snp.opcode == L2M_SNP_UNIQUE) counts[L2M_EV_MRU_LOST_UNIQUE]++;
     return;
   }
   if (answer->next_state == L2M_I && line->mshr < 0 && first_pending(line) >= 0 && slots[first_pending(line)].op == L2M_STORE &&
@@ -920,6 +939,7 @@ static void txreq_mshr(const l2m_req_t *req) {
   mshr->lost = lost;
   slot->mshr = req->txn_id;
   line->mshr = req->txn_id;
+  if (l2m_mshrs_live() == L2M_MSHRS) counts[L2M_EV_MSHRS_FULL]++;
   line->mru_possible = 0;
   line->victim_alt = 0;
   line->hit_alt = 0;
@@ -982,6 +1002,7 @@ static void txreq_wb(const l2m_req_t *req) {
       return;
     }
     maintenance = head >= 0 && maintenance_leaves(line, &slots[head]);
+    if (maintenance && writeback && slots[head].op == L2M_CLEAN_SHARED) counts[L2M_EV_CLEAN_SHARED_DIRTY]++;
     if (set_owed[set] > 0) {
       set_owed[set]--;
       counts[L2M_EV_VICTIM]++;
@@ -1015,6 +1036,7 @@ static void txreq_wb(const l2m_req_t *req) {
   wb->snooped = snooped;
   wb->beats = 0;
   line->wb = index;
+  if (l2m_wb_live() == L2M_WB) counts[L2M_EV_WB_FULL]++;
   trace("buffer %d %s line %llx", index, writeback ? "WriteBackFull" : "Evict", (unsigned long long)req->line);
 }
 
@@ -1405,6 +1427,8 @@ void l2m_txdat(const l2m_dat_t *dat) {
 /* configuration */
 
 void l2m_flush_start(void) {
+  if (l2m_slots_live() || l2m_mshrs_live()) counts[L2M_EV_FLUSH_DRAIN]++;
+  if (l2m_mshrs_live_opcode(L2M_REQ_MAKE_READ_UNIQUE)) counts[L2M_EV_FLUSH_MRU]++;
   flush_active = 1;
   walk_started = 0;
 }
@@ -1455,6 +1479,12 @@ int l2m_mshrs_live(void) {
 int l2m_wb_live(void) {
   int i, count = 0;
   for (i = 0; i < L2M_WB; i++) count += wbs[i].live;
+  return count;
+}
+
+int l2m_mshrs_live_opcode(int opcode) {
+  int i, count = 0;
+  for (i = 0; i < L2M_MSHRS; i++) count += mshrs[i].live && mshrs[i].opcode == opcode;
   return count;
 }
 

@@ -158,12 +158,16 @@ int l2m_live(void);
 int l2m_slots_live(void);
 int l2m_mshrs_live(void);
 int l2m_wb_live(void);
+int l2m_mshrs_live_opcode(int opcode);
 int l2m_final_check(void);
 int l2m_errors(void);
 long l2m_count(int event);
 
 enum { L2M_EV_HIT, L2M_EV_FILL, L2M_EV_ERROR_FILL, L2M_EV_SNOOP, L2M_EV_SNOOP_FWD, L2M_EV_SNOOP_WB, L2M_EV_VICTIM,
-       L2M_EV_RETRY, L2M_EV_EARLY_GRANT, L2M_EV_MRU_LOST, L2M_EV_SNOOP_REORDER, L2M_EV_COUNT };
+       L2M_EV_RETRY, L2M_EV_EARLY_GRANT, L2M_EV_MRU_LOST, L2M_EV_SNOOP_REORDER, L2M_EV_SNOOP_FILL, L2M_EV_SNOOP_FWD_WB,
+       L2M_EV_MRU_LOST_UNIQUE, L2M_EV_SET_RESERVED, L2M_EV_MSHRS_FULL, L2M_EV_WB_FULL, L2M_EV_SLOTS_FULL,
+       L2M_EV_FLUSH_SNOOP, L2M_EV_WB_RETRIED_WAIT, L2M_EV_CLEAN_SHARED_DIRTY, L2M_EV_FLUSH_DRAIN, L2M_EV_FLUSH_MRU,
+       L2M_EV_SNOOP_WB_RETRIED, L2M_EV_COUNT };
 
 #ifdef __cplusplus
 }

@@ -10,6 +10,7 @@ module rhn_l2_tb;
   localparam longint Watchdog = 200000;
 
   localparam logic [11:0] RegStatus = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
   localparam logic [11:0] RegFlush = 12'h00c;
   localparam logic [11:0] RegIrqStatus = 12'h044;
   localparam logic [11:0] RegErrStatus = 12'h050;
@@ -67,6 +68,8 @@ module rhn_l2_tb;
     .rxsnp_crd_o(bus.rxsnp_crd)
   );
 
+  rhn_l2_tb_sva checks (.bus(bus));
+
   rhn_l2_knobs knobs;
   rhn_l2_random rng;
   rhn_l2_home home;
@@ -99,7 +102,11 @@ module rhn_l2_tb;
   longint window_first, window_last;
   longint flush_started, flush_cycles;
   bit flushed;
+  bit flushing;
   bit traffic_on;
+  int tb_counts[int];
+  real hit_rate_alone, hit_rate_under_misses;
+  int misses_left;
 
   function automatic void fail(string message);
     failures++;
@@ -236,7 +243,7 @@ module rhn_l2_tb;
     dat_flit_t dat_flit;
     snp_flit_t snp_flit;
 
-    home.active = traffic_on;
+    home.active = traffic_on || (flushing && knobs.flush_snoops);
     home.step(cycle);
 
     bus.cb.txreq_crd <= 1'b0;
@@ -346,15 +353,34 @@ module rhn_l2_tb;
       bus.cb.req <= early;
       bus.cb.rxsnp_valid <= 1'b1;
       bus.cb.rxsnp_flit <= early_snoop;
+      bus.cb.psel <= 1'b1;
+      bus.cb.penable <= 1'b0;
+      bus.cb.pwrite <= 1'b0;
+      bus.cb.paddr <= RegCtrl;
       @(bus.cb);
       if (bus.cb.req_ready) fail("request taken in the first cycle after reset");
       bus.cb.req_valid <= 1'b0;
       bus.cb.rxsnp_valid <= 1'b0;
+      tb_counts[TbFirstCycleOffers]++;
     end
 
     // credits given while the link comes up are counted by the monitor
     bus.cb.link_up_in <= 1'b1;
     link_up = 1;
+
+    // the APB read set up in the first cycle returns the reset value of RHN_L2_CTRL
+    if (offer_first_cycle) begin
+      bus.cb.penable <= 1'b1;
+      for (int wait_cycles = 0; wait_cycles < 64; wait_cycles++) begin
+        cycle_once();
+        if (bus.cb.pready) break;
+      end
+      if (!bus.cb.pready || bus.cb.pslverr || bus.cb.prdata != 0)
+        fail($sformatf("APB read of RHN_L2_CTRL from the first cycle after reset: ready %b error %b data %h",
+                       bus.cb.pready, bus.cb.pslverr, bus.cb.prdata));
+      bus.cb.psel <= 1'b0;
+      bus.cb.penable <= 1'b0;
+    end
     repeat (8) cycle_once();
     if (!bus.cb.link_up_out) fail("link_up_o is low four cycles after reset");
   endtask
@@ -363,6 +389,7 @@ module rhn_l2_tb;
     logic [31:0] status;
     rhn_l2_dpi_flush_start();
     flushed = 1;
+    flushing = 1;
     flush_started = cycle;
     apb_write(RegFlush, 32'h1);
     do begin
@@ -370,6 +397,7 @@ module rhn_l2_tb;
       apb_read(RegStatus, status);
     end while (status[1] && cycle - flush_started < Watchdog);
     flush_cycles = cycle - flush_started;
+    flushing = 0;
     if (status[1]) fail("flush never ended");
     rhn_l2_dpi_flush_done();
     apb_read(RegIrqStatus, status);
@@ -382,6 +410,51 @@ module rhn_l2_tb;
     traffic_on = 0;
     while ((!cluster.idle() || !home.idle() || rhn_l2_dpi_live() != 0) && cycle - start < Watchdog) cycle_once();
     if (cycle - start >= Watchdog) fail("traffic did not drain");
+  endtask
+
+  // scripted Loads, measured from the first to the last response
+  task automatic run_loads(longint lines[$], output real rate);
+    longint start = cycle;
+    foreach (lines[i]) begin
+      l2_req_t req = '0;
+      req.op = L2OpLoad;
+      req.addr = line_addr_t'(lines[i]);
+      cluster.script.push_back(req);
+    end
+    window_responses = 0;
+    window_open = 1;
+    while ((cluster.script.size() != 0 || window_responses < lines.size()) && cycle - start < Watchdog) cycle_once();
+    window_open = 0;
+    rate = window_responses > 1 ? real'(window_responses - 1) / real'(window_last - window_first) : 0.0;
+  endtask
+
+  // hits to one line of every set, alone and then behind 32 misses that the home holds back
+  task automatic measure_hit_under_miss();
+    longint hit_lines[$];
+    longint miss_lines[$];
+    longint start;
+    real unused;
+    cluster.scripted = 1;
+    for (int set = 0; set < NumSets; set++) hit_lines.push_back(longint'(NumSets) + longint'(set));
+    run_loads(hit_lines, unused);
+    hit_lines.delete();
+    for (int i = 0; i < 8 * NumSets; i++) hit_lines.push_back(longint'(NumSets) + longint'(i % NumSets));
+    run_loads(hit_lines, hit_rate_alone);
+
+    knobs.delay_min = 4000;
+    knobs.delay_max = 4000;
+    for (int i = 0; i < L2NumMshrs; i++) begin
+      l2_req_t req = '0;
+      req.op = L2OpLoad;
+      req.addr = line_addr_t'(longint'((2 + i / NumSets) * NumSets + i % NumSets));
+      cluster.script.push_back(req);
+    end
+    start = cycle;
+    while (rhn_l2_dpi_mshrs_live() < L2NumMshrs && cycle - start < Watchdog) cycle_once();
+    run_loads(hit_lines, hit_rate_under_misses);
+    misses_left = rhn_l2_dpi_mshrs_live();
+    cluster.scripted = 0;
+    knobs.requests = 0;
   endtask
 
   // the error log must hold exactly what the model predicts
@@ -431,6 +504,29 @@ module rhn_l2_tb;
       fail($sformatf("RHN_L2_STATUS %h after the traffic drained", status));
   endtask
 
+  function automatic int event_count(int event_id);
+    if (event_id < NumEvents) return rhn_l2_dpi_count(event_id);
+    return tb_counts.exists(event_id) ? tb_counts[event_id] : 0;
+  endfunction
+
+  function automatic string event_name(int event_id);
+    if (event_id < NumEvents) return EventNames[event_id];
+    return event_id == TbResetsInTraffic ? "resets_in_traffic" : "first_cycle_offers";
+  endfunction
+
+  function automatic void print_summary();
+    string line = "summary:";
+    for (int i = 0; i <= TbFirstCycleOffers; i++) line = {line, $sformatf(" %s %0d", event_name(i), event_count(i))};
+    $display("%s outside_rules %0d injected_errors %0d", line, home.outside_rules, home.injected_errors);
+  endfunction
+
+  // a directed test fails unless its summary shows that its situation happened
+  function automatic void check_needs();
+    foreach (knobs.need[i])
+      if (event_count(i) < knobs.need[i])
+        fail($sformatf("%s is %0d, the test needs at least %0d", event_name(i), event_count(i), knobs.need[i]));
+  endfunction
+
   task automatic check_targets();
     real rate;
     case (test_name)
@@ -453,6 +549,12 @@ module rhn_l2_tb;
         $display("l2_miss_stream: %0.3f fills a cycle", rate);
         if (rate < MissStreamFills) fail("miss stream below target");
       end
+      "l2_hit_under_miss": begin
+        $display("l2_hit_under_miss: %0.3f hits a cycle alone, %0.3f with 32 misses outstanding, ratio %0.3f",
+                 hit_rate_alone, hit_rate_under_misses, hit_rate_under_misses / hit_rate_alone);
+        if (misses_left != L2NumMshrs) fail($sformatf("%0d misses left outstanding at the end of the window", misses_left));
+        if (hit_rate_under_misses < HitUnderMissRatio * hit_rate_alone) fail("hit rate under misses below target");
+      end
       "l2_flush_full": begin
         $display("l2_flush_full: %0d cycles", flush_cycles);
         if (flush_cycles > longint'(FlushCyclesMax)) fail("flush slower than target");
@@ -471,10 +573,6 @@ module rhn_l2_tb;
       $display("FAIL %s: unknown test", test_name);
       $finish;
     end
-    if (test_name == "l2_hit_under_miss") begin
-      $display("FAIL %s: the measurement of hits under 32 misses is not written yet", test_name);
-      $finish;
-    end
     rng = new(seed);
     home = new(knobs, rng, ClusterId, NumSets);
     cluster = new(knobs, rng, home);
@@ -484,19 +582,23 @@ module rhn_l2_tb;
     reset_cache(test_name == "l2_first_cycle_after_reset");
     if (test_name == "l2_register_reset_values") check_reset_values();
     traffic_on = 1;
+    if (test_name == "l2_hit_under_miss") measure_hit_under_miss();
     while (cluster.issued < knobs.requests && cycle < Watchdog * 4) begin
       cycle_once();
       if (!window_open && window_start < 0 && cluster.issued >= knobs.requests / 4) begin
         window_start = cycle;
         window_open = 1;
       end
-      if (knobs.flush_at >= 0 && cluster.issued >= knobs.flush_at && !flushed) begin
+      if (knobs.flush_at >= 0 && cluster.issued >= knobs.flush_at && !flushed &&
+          (!knobs.flush_on_make_read_unique || rhn_l2_dpi_mshrs_live_opcode(int'(ReqMakeReadUnique)) > 0)) begin
         traffic_on = 0;
         flush();
         traffic_on = 1;
       end
       if (resets_done < knobs.resets && cluster.issued >= (resets_done + 1) * knobs.requests / (knobs.resets + 1)) begin
         resets_done++;
+        if (rhn_l2_dpi_live() > 0) tb_counts[TbResetsInTraffic]++;
+        apb_write(RegCtrl, 32'h1);
         reset_cache(1);
       end
     end
@@ -507,13 +609,9 @@ module rhn_l2_tb;
     check_idle();
     check_error_log();
     check_targets();
-    failures += rhn_l2_dpi_final_check() + home.failures;
-    $display("hits %0d fills %0d error fills %0d snoops %0d forwarded %0d buffered %0d victims %0d retries %0d early grants %0d lost copies %0d reordered %0d outside rules %0d injected errors %0d",
-             rhn_l2_dpi_count(EvHit), rhn_l2_dpi_count(EvFill), rhn_l2_dpi_count(EvErrorFill),
-             rhn_l2_dpi_count(EvSnoop), rhn_l2_dpi_count(EvSnoopFwd), rhn_l2_dpi_count(EvSnoopWb),
-             rhn_l2_dpi_count(EvVictim), rhn_l2_dpi_count(EvRetry), rhn_l2_dpi_count(EvEarlyGrant),
-             rhn_l2_dpi_count(EvMruLost), rhn_l2_dpi_count(EvSnoopReorder), home.outside_rules,
-             home.injected_errors);
+    failures += rhn_l2_dpi_final_check() + home.failures + checks.failures;
+    print_summary();
+    check_needs();
     if (failures == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, failures);
     $finish;

@@ -35,6 +35,7 @@ package rhn_l2_tb_pkg;
   import "DPI-C" function int rhn_l2_dpi_slots_live();
   import "DPI-C" function int rhn_l2_dpi_mshrs_live();
   import "DPI-C" function int rhn_l2_dpi_wb_live();
+  import "DPI-C" function int rhn_l2_dpi_mshrs_live_opcode(input int opcode);
   import "DPI-C" function int rhn_l2_dpi_final_check();
   import "DPI-C" function int rhn_l2_dpi_errors();
   import "DPI-C" function int rhn_l2_dpi_count(input int event_id);
@@ -66,6 +67,32 @@ package rhn_l2_tb_pkg;
   localparam int EvEarlyGrant = 8;
   localparam int EvMruLost = 9;
   localparam int EvSnoopReorder = 10;
+  localparam int EvSnoopFill = 11;
+  localparam int EvSnoopFwdWb = 12;
+  localparam int EvMruLostUnique = 13;
+  localparam int EvSetReserved = 14;
+  localparam int EvMshrsFull = 15;
+  localparam int EvWbFull = 16;
+  localparam int EvSlotsFull = 17;
+  localparam int EvFlushSnoop = 18;
+  localparam int EvWbRetriedWait = 19;
+  localparam int EvCleanSharedDirty = 20;
+  localparam int EvFlushDrain = 21;
+  localparam int EvFlushMru = 22;
+  localparam int EvSnoopWbRetried = 23;
+  localparam int NumEvents = 24;
+
+  // summary names of the model counters
+  localparam string EventNames[NumEvents] = '{
+    "hits", "fills", "error_fills", "snoops", "forwarded", "buffered", "victims", "retries", "early_grants",
+    "lost_copies", "reordered", "snoops_on_fill", "forwards_to_buffer", "lost_to_snp_unique", "sets_reserved",
+    "mshrs_full", "buffer_full", "slots_full", "snoops_in_flush", "waits_on_retried_buffer", "clean_shared_dirty",
+    "flush_drains", "flush_over_make_read_unique", "snoops_on_retried_buffer"
+  };
+
+  // testbench counters, numbered after the model's
+  localparam int TbResetsInTraffic = NumEvents;
+  localparam int TbFirstCycleOffers = NumEvents + 1;
 
   // performance targets of the specification
   localparam int HitLatencyMax = 8;
@@ -136,6 +163,13 @@ package rhn_l2_tb_pkg;
     int flush_at = -1;
     int resets = 0;
     bit sequential = 0;
+    int fill_snoop_pct = 0;
+    int wb_delay_min = -1;
+    int wb_delay_max = -1;
+    bit flush_snoops = 0;
+    bit flush_on_make_read_unique = 0;
+    // least count of each event that the test must show, by event number
+    int need[int];
   endclass
 
   typedef struct {
@@ -258,6 +292,11 @@ package rhn_l2_tb_pkg;
       return longint'(rng.range(knobs.delay_min, knobs.delay_max)) + longint'(extra);
     endfunction
 
+    function longint wb_due();
+      if (knobs.wb_delay_min < 0) return due();
+      return longint'(rng.range(knobs.wb_delay_min, knobs.wb_delay_max));
+    endfunction
+
     function int alloc_dbid();
       for (int i = 0; i < 256; i++) begin
         int candidate = (next_dbid + i) % 256;
@@ -318,7 +357,8 @@ package rhn_l2_tb_pkg;
       dat_out.push_back(item);
     endfunction
 
-    function void send_snoop(longint line, snp_op_e opcode, bit agent_write, bit rogue, longint now);
+    function void send_snoop(longint line, snp_op_e opcode, bit agent_write, bit rogue, longint now,
+                             longint at = -1);
       snp_item_t item;
       snoop_rec_t rec;
       int txn_id = alloc_snoop_txn();
@@ -328,6 +368,7 @@ package rhn_l2_tb_pkg;
       rec.agent_write = agent_write;
       rec.rogue = rogue;
       snoops[txn_id] = rec;
+      if (rogue) outside_rules++;
       item.flit = '0;
       item.flit.tgt_id = node_id_t'(cluster_id);
       item.flit.src_id = node_id_t'(home_of(line));
@@ -336,7 +377,7 @@ package rhn_l2_tb_pkg;
       item.flit.fwd_txn_id = txn_id_t'(rng.range(0, 255));
       item.flit.opcode = opcode;
       item.flit.addr = line_addr_t'(line);
-      item.due = now + longint'(rng.range(1, 4));
+      item.due = at >= 0 ? at : now + longint'(rng.range(1, 4));
       snp_out.push_back(item);
     endfunction
 
@@ -393,6 +434,10 @@ package rhn_l2_tb_pkg;
       line_data_t value = line_value(line);
       longint at = now + due();
       resp_err_e data_err = RespErrOk;
+
+      // SnpOnce leaves every state as it was, so this snoop outside the home's rules keeps the directory right
+      if (rng.chance(knobs.fill_snoop_pct)) send_snoop(line, SnpOnce, 0, 1, now, at + longint'(rng.range(-2, 8)));
+
       dbids[dbid] = '{line: line, writeback: 0, beats: 0, data: '0, resp: 0};
       if (rng.chance(knobs.error_pct)) begin
         injected_errors++;
@@ -459,17 +504,17 @@ package rhn_l2_tb_pkg;
         ReqWriteBackFull: begin
           if (rng.chance(knobs.wb_error_pct)) begin
             injected_errors++;
-            send_rsp(home, int'(req.txn_id), RspComp, RespErrNderr, 0, 0, 0, now + due());
+            send_rsp(home, int'(req.txn_id), RspComp, RespErrNderr, 0, 0, 0, now + wb_due());
             listed[line] = ListedNone;
           end else begin
             int dbid = alloc_dbid();
             dbids[dbid] = '{line: line, writeback: 1, beats: 0, data: '0, resp: 0};
-            send_rsp(home, int'(req.txn_id), RspCompDbidResp, RespErrOk, 0, dbid, 0, now + due());
+            send_rsp(home, int'(req.txn_id), RspCompDbidResp, RespErrOk, 0, dbid, 0, now + wb_due());
             busy[line] = 1;
           end
         end
         ReqEvict: begin
-          send_rsp(home, int'(req.txn_id), RspComp, RespErrOk, 0, 0, 0, now + due());
+          send_rsp(home, int'(req.txn_id), RspComp, RespErrOk, 0, 0, 0, now + wb_due());
           listed[line] = ListedNone;
         end
         default: fail($sformatf("opcode %h from the cache", req.opcode));
@@ -522,8 +567,7 @@ package rhn_l2_tb_pkg;
     function void rogue_snoop(longint line, longint now);
       if (get_listed(line) != ListedNone) return;
       if (busy.exists(line) && busy[line]) return;
-      foreach (queue[line][i]) if (queue[line][i].req.opcode inside {ReqWriteBackFull, ReqEvict}) return;
-      outside_rules++;
+      if (queue.exists(line)) foreach (queue[line][i]) if (queue[line][i].req.opcode inside {ReqWriteBackFull, ReqEvict}) return;
       send_snoop(line, agent_snoop(rng.range(0, 4), ListedNone), 0, 1, now);
     endfunction
 
@@ -559,8 +603,9 @@ package rhn_l2_tb_pkg;
       foreach (lines[i]) begin
         longint line = lines[i];
         job_t job;
-        if ((busy.exists(line) && busy[line]) || queue[line].size() == 0) continue;
+        if (busy.exists(line) && busy[line]) continue;
         job = queue[line].pop_front();
+        if (queue[line].size() == 0) queue.delete(line);
         if (job.agent) start_agent_job(line, job.agent_kind, now);
         else start_cache_job(line, job.req, now);
       end
@@ -639,8 +684,10 @@ package rhn_l2_tb_pkg;
       if (rec.with_data ? rec.beats < 2 : !rec.rsp_seen) return;
       if (rec.forwarded && rec.fwd_beats < 2) return;
       snoops.delete(txn_id);
-      if (rec.rogue) return;
+
+      // a buffered WriteBack gives its data to any snoop, and its CopyBackWrData then carries none
       if (rec.with_data && resp.pass_dirty) memory[line] = rec.data;
+      if (rec.rogue) return;
       if (rec.forwarded && rec.fwd_state[2]) memory[line] = rec.fwd_data;
       case (resp.state)
         CacheI: listed[line] = ListedNone;
@@ -676,6 +723,10 @@ package rhn_l2_tb_pkg;
       home = home_;
     endfunction
 
+    // requests of a measurement, issued in order instead of random ones
+    l2_req_t script[$];
+    bit scripted;
+
     function void clear();
       foreach (live[i]) live[i] = 0;
     endfunction
@@ -689,6 +740,13 @@ package rhn_l2_tb_pkg;
     function bit next_request(output l2_req_t req);
       int id;
       int pick;
+      if (scripted) begin
+        id = free_id();
+        if (script.size() == 0 || id < 0) return 0;
+        req = script.pop_front();
+        req.id = l2_slot_t'(id);
+        return 1;
+      end
       if (issued >= knobs.requests || rng.chance(knobs.request_gap_pct)) return 0;
       id = free_id();
       if (knobs.id_reuse_pct > 0 && rng.chance(knobs.id_reuse_pct)) begin
@@ -757,10 +815,104 @@ package rhn_l2_tb_pkg;
         knobs.fwd_to_shared_pct = 20;
         knobs.id_reuse_pct = 2;
       end
-      "l2_reset_traffic": knobs.resets = 3;
+      "l2_reset_traffic": begin
+        knobs.resets = 3;
+        knobs.need[TbResetsInTraffic] = 3;
+        knobs.need[TbFirstCycleOffers] = 3;
+      end
       "l2_first_cycle_after_reset": begin
         knobs.resets = 1;
         knobs.requests = 200;
+        knobs.need[TbFirstCycleOffers] = 2;
+      end
+      "l2_snoop_crosses_fill": begin
+        knobs.requests = 1500;
+        knobs.tags = 3;
+        knobs.fill_snoop_pct = 60;
+        knobs.delay_min = 2;
+        knobs.delay_max = 20;
+        knobs.need[EvSnoopFill] = 5;
+      end
+      "l2_forward_to_evicted_line": begin
+        knobs.sets = 1;
+        knobs.tags = 12;
+        knobs.load_pct = 30;
+        knobs.store_pct = 65;
+        knobs.agent_per_mille = 200;
+        knobs.agent_ahead_pct = 100;
+        knobs.wb_delay_min = 20;
+        knobs.wb_delay_max = 60;
+        knobs.need[EvSnoopFwdWb] = 1;
+      end
+      "l2_all_ways_reserved": begin
+        knobs.requests = 400;
+        knobs.sets = 1;
+        knobs.tags = 16;
+        knobs.load_pct = 100;
+        knobs.store_pct = 0;
+        knobs.clean_shared_pct = 0;
+        knobs.retry_pct = 0;
+        knobs.agent_per_mille = 0;
+        knobs.rogue_per_mille = 0;
+        knobs.delay_min = 100;
+        knobs.delay_max = 200;
+        knobs.request_gap_pct = 0;
+        knobs.need[EvSetReserved] = 1;
+      end
+      "l2_all_mshrs_busy", "l2_all_slots_live": begin
+        knobs.requests = 800;
+        knobs.sets = name == "l2_all_mshrs_busy" ? 0 : 8;
+        knobs.tags = name == "l2_all_mshrs_busy" ? 4 : 1;
+        knobs.load_pct = 70;
+        knobs.store_pct = 30;
+        knobs.clean_shared_pct = 0;
+        knobs.retry_pct = 0;
+        knobs.agent_per_mille = 0;
+        knobs.rogue_per_mille = 0;
+        knobs.delay_min = 200;
+        knobs.delay_max = 300;
+        knobs.request_gap_pct = 0;
+        if (name == "l2_all_mshrs_busy") knobs.need[EvMshrsFull] = 1;
+        else knobs.need[EvSlotsFull] = 1;
+      end
+      "l2_buffer_full": begin
+        knobs.requests = 2500;
+        knobs.sets = 0;
+        knobs.tags = 12;
+        knobs.load_pct = 0;
+        knobs.store_pct = 100;
+        knobs.clean_shared_pct = 0;
+        knobs.partial_pct = 0;
+        knobs.retry_pct = 0;
+        knobs.retry_wb_pct = 0;
+        knobs.agent_per_mille = 0;
+        knobs.rogue_per_mille = 0;
+        knobs.delay_min = 10;
+        knobs.delay_max = 30;
+        knobs.wb_delay_min = 300;
+        knobs.wb_delay_max = 400;
+        knobs.request_gap_pct = 0;
+        knobs.need[EvWbFull] = 1;
+      end
+      "l2_flush_under_snoops": begin
+        knobs.requests = 1200;
+        knobs.flush_at = 600;
+        knobs.flush_snoops = 1;
+        knobs.agent_per_mille = 150;
+        knobs.need[EvFlushSnoop] = 1;
+      end
+      "l2_flush_with_make_read_unique": begin
+        knobs.requests = 800;
+        knobs.tags = 3;
+        knobs.load_pct = 50;
+        knobs.store_pct = 50;
+        knobs.clean_shared_pct = 0;
+        knobs.delay_min = 60;
+        knobs.delay_max = 120;
+        knobs.flush_at = 200;
+        knobs.flush_on_make_read_unique = 1;
+        knobs.need[EvFlushMru] = 1;
+        knobs.need[EvFlushDrain] = 1;
       end
       "l2_load_parks_on_retried_writeback": begin
         knobs.sets = 1;
@@ -771,6 +923,9 @@ package rhn_l2_tb_pkg;
         knobs.grant_first_pct = 0;
         knobs.delay_min = 40;
         knobs.delay_max = 120;
+        knobs.need[EvWbRetriedWait] = 1;
+        knobs.need[EvSnoopWb] = 1;
+        knobs.need[EvSnoopWbRetried] = 1;
       end
       "l2_clean_shared_dirty_gives_up_line": begin
         knobs.tags = 4;
@@ -778,11 +933,13 @@ package rhn_l2_tb_pkg;
         knobs.store_pct = 40;
         knobs.clean_shared_pct = 30;
         knobs.agent_per_mille = 60;
+        knobs.need[EvCleanSharedDirty] = 1;
       end
       "l2_grant_before_retry_ack": begin
         knobs.retry_pct = 100;
         knobs.retry_wb_pct = 100;
         knobs.grant_first_pct = 100;
+        knobs.need[EvEarlyGrant] = 1;
       end
       "l2_snoop_after_compack_before_fill": begin
         knobs.tags = 2;
@@ -798,6 +955,7 @@ package rhn_l2_tb_pkg;
         knobs.delay_min = 100;
         knobs.delay_max = 300;
         knobs.flush_at = 300;
+        knobs.need[EvFlushDrain] = 1;
       end
       "l2_mru_loses_copy_keeps_way": begin
         knobs.tags = 2;
@@ -807,6 +965,8 @@ package rhn_l2_tb_pkg;
         knobs.agent_ahead_pct = 100;
         knobs.delay_min = 20;
         knobs.delay_max = 60;
+        knobs.need[EvMruLost] = 1;
+        knobs.need[EvMruLostUnique] = 1;
       end
       "l2_clean_shared_comp_overtaken_by_snoop": begin
         knobs.tags = 2;

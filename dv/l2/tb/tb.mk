@@ -16,11 +16,12 @@ TESTS := l2_register_reset_values l2_random l2_completion_paths l2_snoop_any_tim
          l2_snoop_after_compack_before_fill l2_flush_waits_for_outstanding_miss l2_mru_loses_copy_keeps_way \
          l2_clean_shared_comp_overtaken_by_snoop l2_store_after_snp_clean_shared \
          l2_hit_latency l2_hit_rate l2_partial_store_rate l2_hit_under_miss l2_miss_latency l2_miss_stream \
-         l2_snoop_latency
+         l2_snoop_latency l2_snoop_crosses_fill l2_forward_to_evicted_line l2_all_ways_reserved l2_all_mshrs_busy \
+         l2_all_slots_live l2_buffer_full l2_flush_under_snoops l2_flush_with_make_read_unique
 # the flush target is for the full array, so it runs on its own build
 FULL_SIZE_TESTS := l2_flush_full
 
-TB_SOURCES := $(TB_DIR)/rhn_l2_tb_if.sv $(TB_DIR)/rhn_l2_tb_pkg.sv $(TB_DIR)/rhn_l2_tb.sv
+TB_SOURCES := $(TB_DIR)/rhn_l2_tb_if.sv $(TB_DIR)/rhn_l2_tb_pkg.sv $(TB_DIR)/rhn_l2_tb_sva.sv $(TB_DIR)/rhn_l2_tb.sv
 MODEL_SOURCES := $(MODEL_DIR)/rhn_l2_model.c $(MODEL_DIR)/rhn_l2_dpi.c $(MODEL_DIR)/rhn_l2_model.h
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique --x-initial unique \
