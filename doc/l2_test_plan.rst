@@ -432,7 +432,10 @@ and fails when one of them is lower than it needs.
      - Stores to two lines while other agents clean them.
      - protocol model counterexample (CleanShared ordered at the answer)
    * - l2_hit_latency
-     - Sparse requests, largest hit latency at most 8 cycles.
+     - Sparse requests, largest hit latency at most 8 cycles. A latency is
+       measured only for a request taken in the cycle it was first offered,
+       while the model has no slot, MSHR, buffer entry or snoop live and the
+       home has nothing in flight.
      - Load hit target
    * - l2_hit_rate
      - Back-to-back hits to one line per set, one response a cycle.
@@ -449,19 +452,26 @@ and fails when one of them is lower than it needs.
        live at the end.
      - hit under miss target
    * - l2_miss_latency
-     - Sparse Load misses, request to ReadShared at most 8 cycles.
+     - Sparse Load misses, request to ReadShared at most 8 cycles, measured
+       as for hits. The figure is also printed for misses whose victim did
+       not leave on TXREQ first.
      - miss latency target
    * - l2_miss_stream
-     - Load misses to distinct lines against a fixed 150-cycle home, at least
-       0.192 fills a cycle.
+     - Load misses to distinct lines, at least 0.192 fills a cycle. The home
+       answers with CompData only, its second beat right after the first,
+       so the last beat is on RXDAT exactly 150 cycles after the request was
+       on TXREQ.
      - miss stream target
    * - l2_snoop_latency
-     - Sparse snoops, RXSNP to SnpResp at most 8 cycles.
+     - Sparse snoops, RXSNP to SnpResp at most 8 cycles, measured only for
+       a snoop that arrives while the model has nothing live.
      - snoop latency target
    * - l2_flush_full
      - A full array of 1,024 sets, a quarter of it dirty, flushed against a
-       home that answers in 30 cycles, within 40,000 cycles. The cycles from
-       the write of START to FLUSH_BUSY clear are printed.
+       home whose answers are on the port 30 cycles after the request, within
+       40,000 cycles. The cycles from the write of START to the status read
+       that finds FLUSH_BUSY clear are printed. The status is polled every
+       16 cycles, so the figure is high by up to about 20 cycles.
      - flush target
    * - l2_snoop_crosses_fill
      - Three lines per set, short completion delays, and a SnpOnce with most
@@ -571,7 +581,8 @@ and 1,024 sets and runs one test, or every test with ``TEST=all``. Each run
 prints ``PASS`` or ``FAIL`` with its name, and a test listed in
 ``dv/tests/cases/known_failing.txt`` reports ``KNOWN FAIL`` or ``XPASS``.
 ``+TRACE`` prints every model event. The target fails while the cache's top
-and its file list are missing.
+and its file list are missing. ``make test BLOCK=l2`` runs the same target
+with ``TEST=all``.
 
 Status
 ~~~~~~

@@ -93,6 +93,9 @@ module rhn_l2_tb;
 
   // measurements
   int hit_latency_max, miss_latency_max, snoop_latency_max;
+  int miss_latency_alone;
+  longint miss_latency_cycle;
+  longint victim_sent_at = -1;
   bit hit_measured[L2NumSlots];
   longint miss_offered[longint];
   longint snoop_offered[int];
@@ -156,9 +159,14 @@ module rhn_l2_tb;
       home.on_txreq(flit, cycle);
       if (miss_offered.exists(line)) begin
         int latency = int'(cycle - miss_offered[line]);
-        if (latency > miss_latency_max) miss_latency_max = latency;
+        if (latency > miss_latency_max) begin
+          miss_latency_max = latency;
+          miss_latency_cycle = cycle;
+        end
+        if (victim_sent_at < miss_offered[line] && latency > miss_latency_alone) miss_latency_alone = latency;
         miss_offered.delete(line);
       end
+      if (flit.opcode inside {ReqWriteBackFull, ReqEvict}) victim_sent_at = cycle;
     end
     if (bus.cb.txdat_valid) begin
       dat_flit_t flit = bus.cb.txdat_flit;
@@ -197,12 +205,14 @@ module rhn_l2_tb;
     end
 
     // inputs that were on the port in this cycle
+    // latencies are measured only on a cache with nothing else to do, taking the request in its first cycle
     if (req_on && bus.cb.req_ready) begin
+      bit unloaded = rhn_l2_dpi_live() == 0 && home.idle() && cycle == cluster.offered_at[req_now.id];
       rhn_l2_dpi_request(int'(req_now.id), int'(req_now.op), longint'(req_now.addr), longint'(req_now.be),
                          req_now.data);
       cluster.accepted(req_now);
-      hit_measured[req_now.id] = cluster.alone(req_now);
-      if (req_now.op == L2OpLoad && rhn_l2_dpi_line_state(longint'(req_now.addr)) == 0 && cluster.alone(req_now))
+      hit_measured[req_now.id] = unloaded;
+      if (req_now.op == L2OpLoad && rhn_l2_dpi_line_state(longint'(req_now.addr)) == 0 && unloaded)
         miss_offered[longint'(req_now.addr)] = cluster.offered_at[req_now.id];
       req_on = 0;
     end
@@ -217,10 +227,10 @@ module rhn_l2_tb;
       if (window_open && rxdat_now.data_id == 1) window_fills++;
     end
     if (rxsnp_on) begin
+      if (rhn_l2_dpi_live() == 0) snoop_offered[int'(rxsnp_now.txn_id)] = cycle;
       rhn_l2_dpi_snp(int'(rxsnp_now.tgt_id), int'(rxsnp_now.src_id), int'(rxsnp_now.txn_id),
                      int'(rxsnp_now.fwd_nid), int'(rxsnp_now.fwd_txn_id), int'(rxsnp_now.opcode),
                      longint'(rxsnp_now.addr));
-      snoop_offered[int'(rxsnp_now.txn_id)] = cycle;
     end
 
     if (bus.cb.rxrsp_crd) rxrsp_credits++;
@@ -530,10 +540,22 @@ module rhn_l2_tb;
   task automatic check_targets();
     real rate;
     case (test_name)
-      "l2_hit_latency": if (hit_latency_max > HitLatencyMax) fail($sformatf("hit latency %0d", hit_latency_max));
-      "l2_miss_latency": if (miss_latency_max > MissLatencyMax) fail($sformatf("miss latency %0d", miss_latency_max));
-      "l2_snoop_latency":
-      if (snoop_latency_max > SnoopLatencyMax) fail($sformatf("snoop latency %0d", snoop_latency_max));
+      "l2_hit_latency": begin
+        $display("l2_hit_latency: %0d cycles at most", hit_latency_max);
+        if (hit_latency_max > HitLatencyMax) fail($sformatf("hit latency %0d", hit_latency_max));
+        if (hit_latency_max == 0) fail("no unloaded hit was measured");
+      end
+      "l2_miss_latency": begin
+        $display("l2_miss_latency: %0d cycles at most (request on TXREQ in cycle %0d), %0d where no WriteBackFull or Evict went first",
+                 miss_latency_max, miss_latency_cycle, miss_latency_alone);
+        if (miss_latency_max > MissLatencyMax) fail($sformatf("miss latency %0d", miss_latency_max));
+        if (miss_latency_max == 0) fail("no unloaded miss was measured");
+      end
+      "l2_snoop_latency": begin
+        $display("l2_snoop_latency: %0d cycles at most", snoop_latency_max);
+        if (snoop_latency_max > SnoopLatencyMax) fail($sformatf("snoop latency %0d", snoop_latency_max));
+        if (snoop_latency_max == 0) fail("no unloaded snoop was measured");
+      end
       "l2_hit_rate": begin
         rate = real'(window_responses - 1) / real'(window_last - window_first);
         $display("l2_hit_rate: %0.3f responses a cycle", rate);

@@ -158,6 +158,7 @@ package rhn_l2_tb_pkg;
     int fwd_to_shared_pct = 0;
     int delay_min = 2;
     int delay_max = 40;
+    int beat_spread = 3;
     int tx_credit_pct = 80;
     int request_gap_pct = 30;
     int flush_at = -1;
@@ -464,7 +465,7 @@ package rhn_l2_tb_pkg;
         end
         send_dat(src, home, int'(req.txn_id), DatCompData, data_err, data_resp, dbid, rng.range(0, 1), value, at);
         send_dat(src, home, int'(req.txn_id), DatCompData, data_err, data_resp, dbid,
-                 int'(dat_out[$].flit.data_id) ^ 1, value, at + longint'(rng.range(0, 3)));
+                 int'(dat_out[$].flit.data_id) ^ 1, value, at + longint'(rng.range(0, knobs.beat_spread)));
       end
     endfunction
 
@@ -1011,9 +1012,13 @@ package rhn_l2_tb_pkg;
         knobs.rogue_per_mille = 0;
         knobs.tx_credit_pct = 100;
         knobs.partial_pct = name == "l2_partial_store_rate" ? 100 : 0;
+        // a flit due in cycle t is on the port in t + 1, and the second beat follows the first, so the last
+        // beat of a completion is on RXDAT exactly 150 cycles after its request was on TXREQ
         if (name == "l2_miss_stream") begin
-          knobs.delay_min = 150;
-          knobs.delay_max = 150;
+          knobs.delay_min = 148;
+          knobs.delay_max = 148;
+          knobs.beat_spread = 0;
+          knobs.separate_pct = 0;
           knobs.tags = 64;
           knobs.load_pct = 100;
           knobs.store_pct = 0;
@@ -1035,8 +1040,8 @@ package rhn_l2_tb_pkg;
         knobs.wb_error_pct = 0;
         knobs.agent_per_mille = 0;
         knobs.rogue_per_mille = 0;
-        knobs.delay_min = 30;
-        knobs.delay_max = 30;
+        knobs.delay_min = 29;
+        knobs.delay_max = 29;
         knobs.flush_at = 8192;
       end
       default: return 0;
