@@ -588,5 +588,44 @@ Status
 ~~~~~~
 
 The model and its C check build with ``gcc -Wall -Wextra -O2`` and the check
-passes. The tests that fail on the cache are listed in *Known issues*
-(Failing tests).
+passes. Every test was run on seeds 1 to 5, l2_flush_full on the 1,024-set
+build and the others on the 64-set build. All pass on every seed except
+l2_errors, which the SlotsInRange assertion of ``rhn_l2_cfg`` stops after a
+request with an ID in use, and l2_miss_latency. Both are listed in *Known
+issues* (Failing tests). The figures were the same on every seed except the
+flush.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - Figure
+     - Target
+     - Measured, seeds 1 to 5
+   * - Load hit latency, unloaded
+     - at most 8
+     - 8
+   * - Load miss to ReadShared, unloaded
+     - at most 8
+     - 9, and 8 where the victim did not leave on TXREQ first
+   * - Snoop without data to SnpResp, unloaded
+     - at most 8
+     - 6
+   * - Hits to distinct sets
+     - one a cycle
+     - 1.000
+   * - Partial Store hits
+     - one every two cycles
+     - 0.500
+   * - Hits with 32 misses outstanding, against hits alone
+     - at least 0.9
+     - 1.000 (1.000 and 1.000 a cycle)
+   * - Fills of a miss stream
+     - at least 0.192 a cycle
+     - 0.195
+   * - Flush of a full cache
+     - within 40,000 cycles
+     - 38,307 to 38,364
+
+The 64-set build takes about 135 s of CPU and the 1,024-set build about
+130 s. One seed of every test takes about 10 s of CPU.
