@@ -74,13 +74,6 @@ Failing tests
      - 0.190 fills a cycle on seed 1 against 0.192.
    * - l2_hit_under_miss (``make test BLOCK=l2``)
      - The measurement of hits while 32 misses are outstanding is not written, so the test fails.
-   * - l2pipe_busy (``make unit UNIT=l2_pipe``)
-     - ``rhn_l2_pipe`` drops ``busy_o`` while a buffer send pass is in P4, where the unit chapter defines
-       ``busy_o`` as high while any pass is in P0 to P5.
-   * - l2pipe_snoop_after_writeback_release (``make unit UNIT=l2_pipe``)
-     - ``rhn_l2_pipe`` answers SnpResp_I to a snoop of a WriteBack entry whose CopyBackWrData has been released,
-       where the cluster cache specification gives SnpRespData_I_PD until the second beat has left. A home that
-       keeps its requester rules cannot send this snoop, so the specification or the RTL is to be changed.
 
 Missing features and checks
 ---------------------------

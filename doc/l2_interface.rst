@@ -1135,12 +1135,13 @@ is not in the array or in the buffer is in I.
      - as the array table
      - as the array table
    * - In the buffer for WriteBackFull, from its allocation until its
-       second CopyBackWrData beat has left, whether queued, sent, refused,
-       granted or answered by CompDBIDResp, and not yet snooped
+       CopyBackWrData is released, whether queued, sent, refused, granted or
+       answered by CompDBIDResp, and not yet snooped
      - SnpRespData/I_PD with the buffered line, for every snoop opcode,
        forwarding ones included (no forward is made)
      - the entry is snooped, and its CopyBackWrData carries Resp I
-   * - In the buffer for WriteBackFull, already snooped
+   * - In the buffer for WriteBackFull, already snooped, or with its
+       CopyBackWrData released
      - SnpResp/I
      - unchanged
    * - In the buffer for Evict, until its Comp
@@ -1158,7 +1159,12 @@ A buffered WriteBack gives its data to the first snoop only. The home no
 longer lists the cluster after that answer, and a later snoop would find the
 buffered data stale, so it is answered SnpResp/I. The Resp of CopyBackWrData
 is fixed when the cache releases it after CompDBIDResp, in order with the
-snoops of the line. After a MakeReadUnique has lost its copy, the home
+snoops of the line, and the release comes before the first CopyBackWrData
+beat leaves. From the release on, the data belongs to the WriteBack and a
+snoop is answered SnpResp/I. A snoop that arrives between CompDBIDResp and
+the first beat may therefore be answered either way, and the Resp of
+CopyBackWrData shows which. A home that keeps its rules sends no snoop of the
+line in that window. After a MakeReadUnique has lost its copy, the home
 answers it with data (home specification, Grant table) and the fill writes
 that data.
 

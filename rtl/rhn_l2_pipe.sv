@@ -302,16 +302,16 @@ module rhn_l2_pipe
     end
   end
 
-  // Buffer sends pass P1 to P3 beside the tag passes and release their entry
+  // Buffer sends pass P1 to P5 beside the tag passes and release their entry
   // in P3, in order with the snoop passes of P3.
-  logic      [2:0] send_valid_q;
+  logic      [4:0] send_valid_q;
   l2_wb_id_t [2:0] send_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       send_valid_q <= '0;
     end else begin
-      send_valid_q <= {send_valid_q[1:0], send};
+      send_valid_q <= {send_valid_q[3:0], send};
     end
   end
 

@@ -621,7 +621,9 @@ task check_snoop(pass_t p, p3_out_t o, output bit tag_write);
   // a buffer entry freed since P1 no longer holds the line, which is then absent
   entry_freed = p.wb_match.hit && wb_freed_at[p.wb_match.wb] > p.cycle && wb_freed_at[p.wb_match.wb] <= p.cycle + 2;
   if (entry_freed) d.what = {d.what, ", its buffer entry freed since P1"};
-  if (p.wb_match.hit && !p.wb_match.snooped && is_known_snoop(snoop.opcode) && !entry_freed) begin
+  // a WriteBack entry whose CopyBackWrData has been released gives no more data
+  if (p.wb_match.hit && !p.wb_match.snooped && !wbs[p.wb_match.wb].released && is_known_snoop(snoop.opcode) &&
+      !entry_freed) begin
     s = snoop_from_buffer(p.wb_match.kind);
     d.what = $sformatf("%s to buffer entry %0d (sent %0d, released %0d, freed at %0d)", snoop.opcode.name(),
                        p.wb_match.wb, wbs[p.wb_match.wb].sending, wbs[p.wb_match.wb].released,
