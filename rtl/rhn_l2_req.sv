@@ -148,6 +148,9 @@ module rhn_l2_req
   logic new_load;
   logic new_pick;
   logic bypass;
+  logic direct;
+  logic direct_taken;
+  l2_req_pass_t port_pass;
   logic new_valid_q;
   l2_req_pass_t new_q;
 
@@ -160,9 +163,13 @@ module rhn_l2_req
   assign new_load = !new_valid_q || new_ready_i;
   assign new_pick = new_load && ready_any;
 
-  // a request that starts a chain while no slot is ready skips the table,
-  // which keeps the unloaded hit within its latency
+  // A request that starts a chain while no slot is ready skips the table.
+  // With the new register empty it is offered to P0 from the port register
+  // in the cycle of its insertion, and kept in the register if not taken, so
+  // the offer stays stable.
   assign bypass   = insert && !linked && new_load && !ready_any;
+  assign direct   = insert && !linked && !ready_any && !new_valid_q;
+  assign direct_taken = direct && new_ready_i;
 
   rhn_rr_arbiter #(
       .N(L2NumSlots)
@@ -180,9 +187,14 @@ module rhn_l2_req
     if (!rst_ni) begin
       new_valid_q <= 1'b0;
     end else if (new_load) begin
-      new_valid_q <= ready_any || bypass;
+      new_valid_q <= ready_any || (bypass && !direct_taken);
     end
   end
+
+  assign port_pass.slot = in_q.id;
+  assign port_pass.op = in_q.op;
+  assign port_pass.line = in_q.addr;
+  assign port_pass.partial = in_partial;
 
   always_ff @(posedge clk_i) begin
     if (new_pick) begin
@@ -191,15 +203,12 @@ module rhn_l2_req
       new_q.line <= line_q[new_grant_idx];
       new_q.partial <= partial_q[new_grant_idx];
     end else if (bypass) begin
-      new_q.slot <= in_q.id;
-      new_q.op <= in_q.op;
-      new_q.line <= in_q.addr;
-      new_q.partial <= in_partial;
+      new_q <= port_pass;
     end
   end
 
-  assign new_valid_o = new_valid_q;
-  assign new_o = new_q;
+  assign new_valid_o = new_valid_q || direct;
+  assign new_o = new_valid_q ? new_q : port_pass;
 
   // replays
   l2_slot_mask_t woken_mask;
@@ -431,6 +440,7 @@ module rhn_l2_req
   // live slots
   // A request counts from the port transfer, so a hold that starts in that
   // cycle never sees an empty table while the request waits for insertion.
+  // A request dropped for an ID in use is not counted in the cycle it is dropped.
   live_count_t live_q;
   logic drop;
 
@@ -444,7 +454,7 @@ module rhn_l2_req
     end
   end
 
-  assign slots_live_o = live_q;
+  assign slots_live_o = live_q - live_count_t'(drop);
 
   // ID in use
   logic err_valid_q;
@@ -500,9 +510,10 @@ module rhn_l2_req
   `RHN_ASSERT(StoreReadLive, store_rd_valid_i |-> state_q[store_rd_slot_i] != SlotFree)
   `RHN_ASSERT(TailLive, (tail_q & ~live_mask) == '0)
   `RHN_ASSERT(NextLive, (next_valid_q & ~live_mask) == '0)
-  `RHN_ASSERT(LiveCount, live_q == live_count_t'($countones(live_mask)) + live_count_t'(in_valid_q))
+  `RHN_ASSERT(LiveCount, slots_live_o == live_count_t'($countones(live_mask)) + live_count_t'(insert))
   `RHN_ASSERT(PassesDistinct, new_valid_o && replay_valid_o |-> new_o.slot != replay_o.slot)
-  `RHN_ASSERT(NewIsPass, new_valid_o |-> state_q[new_o.slot] == SlotPass)
+  `RHN_ASSERT(NewIsPass, new_valid_q |-> state_q[new_q.slot] == SlotPass)
+  `RHN_ASSERT(DirectIsInserted, direct |-> state_q[in_q.id] == SlotFree && state_d[in_q.id] == SlotPass)
   `RHN_ASSERT(ReplayIsPass, replay_valid_o |-> state_q[replay_o.slot] == SlotPass)
   `RHN_ASSERT(SuccessorWaits, done_has_next |-> state_q[done_next] == SlotWait)
 

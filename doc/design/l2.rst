@@ -194,7 +194,8 @@ each picked by an ``rhn_rr_arbiter``.
    * - ``new_valid_o``
      - out
      - logic
-     - A ready slot on its first pass.
+     - A ready slot on its first pass, from the ``new`` register, or a request
+       offered from the port register in the cycle of its insertion.
    * - ``new_o``
      - out
      - ``l2_req_pass_t``
@@ -528,7 +529,8 @@ event would wake the slot.
    * - ``busy_o``
      - out
      - logic
-     - A pass is in P0 to P5 or a merge write is pending.
+     - A pass or a buffer send is in P1 to P5, which covers a pending merge
+       write.
    * - ``err_valid_o``
      - out
      - logic

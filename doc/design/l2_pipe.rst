@@ -101,6 +101,81 @@ A pass taken in cycle *c* gives its P3 outputs in cycle *c* + 3. A request
 taken in the first cycle it is offered therefore has its outcome, MSHR
 allocation and data command three cycles later.
 
+Unloaded latency
+----------------
+
+A request that meets an idle cache is offered to P0 from the port register
+of ``rhn_l2_req`` in the cycle after its transfer, while its slot is written.
+Cycle *t* is the transfer on the cluster port. A Load hit takes seven cycles
+to ``rsp_valid_o``, against the specification's bound of eight.
+
+.. list-table:: Load hit
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Cycle
+     - Stage
+     - Work
+   * - *t*
+     - port
+     - ``req_valid_i`` and ``req_ready_o`` high, the request is registered.
+   * - *t* + 1
+     - P0
+     - Line compare and insertion in the request table. The request is
+       granted from the port register and its set read from the tag RAM.
+   * - *t* + 2
+     - P1
+     - Set registered, line sent to the MSHR and buffer compares.
+   * - *t* + 3
+     - P2
+     - Tag compare, state, matches returned.
+   * - *t* + 4
+     - P3
+     - Done and a read command to the response.
+   * - *t* + 5
+     - P4
+     - Data RAM read of both beats.
+   * - *t* + 6
+     - P5
+     - Bank select in ``rhn_l2_data``, line into the response register.
+   * - *t* + 7
+     - port
+     - ``rsp_valid_o``.
+
+A Load miss follows the same path to P3 and takes seven cycles to ReadShared
+on TXREQ, with a credit held. The pipe's share ends in P3 at *t* + 4, which
+leaves four cycles of the bound of eight to ``rhn_l2_mshr`` and
+``rhn_l2_link``. They take three.
+
+.. list-table:: Load miss
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Cycle
+     - Unit
+     - Work
+   * - *t* to *t* + 3
+     - port, P0 to P2
+     - As for a hit.
+   * - *t* + 4
+     - P3
+     - Own, victim way to R, ``mshr_alloc_valid_o``.
+   * - *t* + 5
+     - ``rhn_l2_mshr``
+     - Entry queued and picked into its TXREQ register.
+   * - *t* + 6
+     - ``rhn_l2_link``
+     - Flit taken under a held credit into the port register.
+   * - *t* + 7
+     - port
+     - ``txreq_valid_o`` with ReadShared.
+
+These figures need an idle pipe. A pass of another line in the same set holds
+a request in P0 until that pass has left P4, which adds up to four cycles, and
+a higher source granted in the same cycle adds one. A miss with a valid
+victim also sends WriteBackFull or Evict on TXREQ, and the link, which
+alternates between the MSHRs and the buffer, may send that first.
+
 Arbitration
 -----------
 

@@ -109,29 +109,18 @@ Passes
 Ready slots are picked by one round-robin arbiter into the ``new`` output
 register, and Woken slots by another into the ``replay`` register. Each
 register loads when it is empty or taken in that cycle, and its slot goes to
-Pass at the pick. A request that starts a chain in a cycle in which no slot is
-Ready and the ``new`` register can load skips the table and is loaded into
-the register directly, in Pass. This keeps a Load hit on an idle cache at
-eight cycles from ``req_valid_i`` to ``rsp_valid_o``.
+Pass at the pick.
 
-.. list-table:: Unloaded hit timing
-   :header-rows: 1
-   :widths: 16 84
-
-   * - Cycle
-     - Event
-   * - *t*
-     - Transfer on the cluster port.
-   * - *t* + 1
-     - Line compare and insertion, loaded into the ``new`` register.
-   * - *t* + 2
-     - ``new_valid_o``, P0 in the pipe.
-   * - *t* + 5
-     - P3, Done.
-   * - *t* + 7
-     - P5, ``result_valid_i``, slot freed.
-   * - *t* + 8
-     - ``rsp_valid_o``.
+A request that starts a chain in a cycle in which no slot is Ready skips the
+table when the ``new`` register can load, and goes to Pass at its insertion.
+If the register is empty, the request is offered on ``new_valid_o`` and
+``new_o`` straight from the port register, so an idle pipe takes it into P0
+in cycle *t* + 1. A request offered that way and not taken is loaded into the
+register and offered unchanged from *t* + 2, which keeps the handshake
+stable. If the register holds a request that the pipe takes in *t* + 1, the
+new request is loaded in its place and offered from *t* + 2. In every other
+case the request waits in the table in Ready. The path from the port to the
+response is given in *rhn_l2_pipe* (Unloaded latency).
 
 Outcomes and wake-up
 --------------------
@@ -174,18 +163,22 @@ Response port
 cycle. The cluster sees the response one cycle after the slot is freed, so a
 cluster that reuses an ID only after its response never meets it in use.
 ``slots_live_o`` counts requests from the port transfer until the result,
-less dropped ones, so a hold that starts in the cycle of a transfer still
+less a request dropped for an ID in use, also in its drop cycle, so a hold that starts in the cycle of a transfer still
 sees the request.
 
 Timing
 ------
 
-Every output comes from a register. The longest paths run from the port
-register through the 64 line compares of 42 bits to the insertion and the
-``new`` register, and from the slot states through a 64-input round-robin
-arbiter and the payload multiplexer to an output register. Neither path
-includes a RAM read. The store data RAM is read from the pipe's P3 slot
-number and its output goes straight to the data unit in P4.
+Every output other than ``new_valid_o`` and ``new_o`` comes from a register.
+Those two come from the ``new`` register or, for an offer from the port
+register, from the 64 line compares of 42 bits and the ID-in-use check. That
+path continues in the pipe through the P0 priority and the tag bank decode to
+the tag RAM address and enable, and it is the longest path of the unit. It
+has no adder and no RAM read, and it has not yet been through synthesis. The
+other long path runs from the slot states through a 64-input round-robin
+arbiter and the payload multiplexer to an output register. The store data RAM
+is read from the pipe's P3 slot number and its output goes straight to the
+data unit in P4.
 
 Assertions
 ----------
@@ -195,5 +188,6 @@ The module checks the stable valid of both pass outputs, the fall of
 for slots in Pass (or Done for a slot in Own), results only for Answered
 slots, store reads only of live slots, tails and links only on live slots, a
 successor in Wait when its predecessor has Done, two pass outputs never on
-one slot, and ``slots_live_o`` equal to the live slots plus the request in
-the port register.
+one slot, an offer from the port register only for a request inserted in
+Pass, and ``slots_live_o`` equal to the live slots plus the request being
+inserted.
