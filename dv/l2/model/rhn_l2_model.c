@@ -27,6 +27,9 @@ typedef struct {
   uint8_t hit_data[L2M_LINE_BYTES];
   uint8_t victim_data[L2M_LINE_BYTES];
   uint8_t alt_data[L2M_LINE_BYTES];
+  int gone_valid, gone_writeback, gone_snooped, gone_released;
+  long gone_freed;
+  uint8_t gone_data[L2M_LINE_BYTES];
 } line_t;
 
 typedef struct {
@@ -48,7 +51,7 @@ typedef struct {
 typedef struct {
   int live, writeback, phase, resent, p_crd_type, home;
   uint64_t line;
-  int leave_state, snooped, tgt, dbid, beats;
+  int leave_state, snooped, released, tgt, dbid, beats;
   long created;
   uint8_t data[L2M_LINE_BYTES];
 } wb_t;
@@ -503,6 +506,8 @@ typedef struct {
   int steps;
   int victim;
   int before_leave;
+  int gone;
+  int after_release;
   int state;
   uint8_t data[L2M_LINE_BYTES];
   answer_t answer;
@@ -527,17 +532,32 @@ static int maintenance_leaves(const line_t *line, const slot_t *slot) {
   return slot->op == L2M_CLEAN_INVALID || (slot->op == L2M_CLEAN_SHARED && (line->state == L2M_UD || line->state == L2M_SD));
 }
 
+/* a buffer entry freed since the snoop arrived may still have answered it, because the pass can come first */
+static int add_gone(const line_t *line, long arrived, int opcode, candidate_t *list, int count) {
+  if (!line->gone_valid || arrived > line->gone_freed) return count;
+  buffer_answer(opcode, line->gone_writeback, line->gone_snooped || line->gone_released, &list[count].answer);
+  memcpy(list[count].answer.data, line->gone_data, L2M_LINE_BYTES);
+  list[count].gone = 1;
+  return count + 1;
+}
+
 static int build_candidates(const line_t *line, long arrived, int opcode, candidate_t *list) {
   int count = 0, state = line->state, steps, slot_index = line->head;
   uint8_t data[L2M_LINE_BYTES];
   memcpy(data, line->data, L2M_LINE_BYTES);
-  memset(list, 0, sizeof(candidate_t) * (MAX_STEPS + 4));
+  memset(list, 0, sizeof(candidate_t) * (MAX_STEPS + 5));
 
   if (line->wb >= 0) {
     const wb_t *wb = &wbs[line->wb];
-    buffer_answer(opcode, wb->writeback, wb->snooped, &list[0].answer);
+    buffer_answer(opcode, wb->writeback, wb->snooped || wb->released, &list[0].answer);
     memcpy(list[0].answer.data, wb->data, L2M_LINE_BYTES);
     count = 1;
+    /* after CompDBIDResp the CopyBackWrData may have been released ahead of the snoop's pass */
+    if (wb->writeback && !wb->snooped && !wb->released && wb->phase == PH_DBID) {
+      buffer_answer(opcode, 1, 1, &list[1].answer);
+      list[1].after_release = 1;
+      count = 2;
+    }
     /* the buffer entry was made after the snoop arrived, so the snoop may have met the line in the array, as long
        as the line then still left by the same message */
     if (wb->created > arrived && !wb->snooped && wb->phase != PH_DBID) {
@@ -549,7 +569,7 @@ static int build_candidates(const line_t *line, long arrived, int opcode, candid
         count = 2;
       }
     }
-    return count;
+    return add_gone(line, arrived, opcode, list, count);
   }
   if (line->victim_pending) {
     list[0].steps = 0;
@@ -557,7 +577,7 @@ static int build_candidates(const line_t *line, long arrived, int opcode, candid
     buffer_answer(opcode, line->victim_state == L2M_UD || line->victim_state == L2M_SD, line->victim_snooped,
                   &list[0].answer);
     memcpy(list[0].answer.data, line->victim_data, L2M_LINE_BYTES);
-    return 1;
+    return add_gone(line, arrived, opcode, list, 1);
   }
 
   for (steps = 0; steps <= MAX_STEPS; steps++) {
@@ -611,7 +631,7 @@ static int build_candidates(const line_t *line, long arrived, int opcode, candid
       count++;
     }
   }
-  return count;
+  return add_gone(line, arrived, opcode, list, count);
 }
 
 static void victim_accounting(int set, int kind) {
@@ -646,7 +666,9 @@ static void commit_snoop(snoop_t *snoop, const candidate_t *chosen, const candid
   if (flush_active) counts[L2M_EV_FLUSH_SNOOP]++;
   if (forwarding(snoop->snp.opcode) && (answer->from_wb || chosen->victim || chosen->before_leave))
     counts[L2M_EV_SNOOP_FWD_WB]++;
-  if (answer->from_wb && line->wb >= 0 &&
+  if (chosen->gone) counts[L2M_EV_SNOOP_WB_FREED]++;
+  if (chosen->after_release) counts[L2M_EV_SNOOP_WB_RELEASED]++;
+  if (answer->from_wb && !chosen->gone && line->wb >= 0 &&
       (wbs[line->wb].phase == PH_REFUSED || wbs[line->wb].phase == PH_GRANTED || wbs[line->wb].resent))
     counts[L2M_EV_SNOOP_WB_RETRIED]++;
 
@@ -701,7 +723,8 @@ static void commit_snoop(snoop_t *snoop, const candidate_t *chosen, const candid
 
   if (answer->from_wb || chosen->victim) {
     if (answer->kind == ANS_DATA) {
-      if (line->wb >= 0) wbs[line->wb].snooped = 1;
+      if (chosen->gone) line->gone_snooped = 1;
+      else if (line->wb >= 0) wbs[line->wb].snooped = 1;
       else line->victim_snooped = 1;
     }
     return;
@@ -752,7 +775,7 @@ static int fits(const answer_t *answer, const observed_t *seen) {
 /* the first message of a snoop fixes the order in which its pass met the line, except that a SnpRespFwded
    that fits orders with different data waits for its CompData or for the next event of the line */
 static void first_message(snoop_t *snoop, const observed_t *seen, int may_defer) {
-  candidate_t list[MAX_STEPS + 4];
+  candidate_t list[MAX_STEPS + 5];
   line_t *line = find_line(snoop->snp.line, 1);
   int count, i, pick = -1;
   settle_line(snoop->snp.line, snoop);
@@ -832,7 +855,7 @@ void l2m_rxsnp(const l2m_snp_t *snp) {
    fits only the state after it shows that it did */
 static int apply_pending_snoop(uint64_t addr) {
   int i, oldest = -1;
-  candidate_t list[MAX_STEPS + 4];
+  candidate_t list[MAX_STEPS + 5];
   for (i = 0; i < L2M_SNOOPS; i++)
     if (snoops[i].live && !snoops[i].committed && !snoops[i].deferred && snoops[i].snp.line == addr &&
         (oldest < 0 || snoops[i].arrived < snoops[oldest].arrived))
@@ -1185,9 +1208,20 @@ static void rxrsp_mshr(mshr_t *mshr, const l2m_rsp_t *rsp) {
   check_whole(mshr, rsp->src, rsp->txn_id);
 }
 
+static void free_wb(wb_t *wb, int released) {
+  line_t *line = find_line(wb->line, 1);
+  line->gone_valid = 1;
+  line->gone_writeback = wb->writeback;
+  line->gone_snooped = wb->snooped;
+  line->gone_released = released;
+  line->gone_freed = ++events;
+  memcpy(line->gone_data, wb->data, L2M_LINE_BYTES);
+  wb->live = 0;
+  line->wb = -1;
+}
+
 static void rxrsp_wb(wb_t *wb, const l2m_rsp_t *rsp) {
   int index = (int)(wb - wbs);
-  line_t *line = find_line(wb->line, 1);
   int unexpected = 0;
   switch (rsp->opcode) {
   case L2M_RSP_RETRY_ACK:
@@ -1210,8 +1244,7 @@ static void rxrsp_wb(wb_t *wb, const l2m_rsp_t *rsp) {
       unexpected = 1;
     } else {
       if (error_resp(rsp->resp_err)) log_error(L2M_ERR_COPY_BACK, rsp->src, rsp->txn_id, 0, wb->line);
-      wb->live = 0;
-      line->wb = -1;
+      free_wb(wb, 0);
     }
     break;
   default:
@@ -1335,6 +1368,30 @@ void l2m_txrsp(const l2m_rsp_t *rsp) {
   fail("TXRSP opcode %#x, which the cache never sends", rsp->opcode);
 }
 
+/* the release of CopyBackWrData is ordered with the snoops of its line, and Resp I at the first beat shows that a
+   snoop not yet answered passed ahead of it and took the data */
+static void release_wb(wb_t *wb, int snooped_first) {
+  candidate_t list[MAX_STEPS + 5];
+  line_t *line = find_line(wb->line, 1);
+  int i, j, oldest = -1, count;
+  if (!snooped_first) {
+    wb->released = 1;
+    return;
+  }
+  for (i = 0; i < L2M_SNOOPS; i++)
+    if (snoops[i].live && !snoops[i].committed && !snoops[i].deferred && snoops[i].snp.line == wb->line &&
+        known_snoop(snoops[i].snp.opcode) && (oldest < 0 || snoops[i].arrived < snoops[oldest].arrived))
+      oldest = i;
+  if (oldest < 0) return;
+  count = build_candidates(line, snoops[oldest].arrived, snoops[oldest].snp.opcode, list);
+  for (j = 0; j < count; j++)
+    if (list[j].answer.from_wb && !list[j].gone && list[j].answer.kind == ANS_DATA) {
+      commit_snoop(&snoops[oldest], &list[j], NULL);
+      trace("snoop txn %d taken as passed ahead of the CopyBackWrData release", snoops[oldest].snp.txn_id);
+      return;
+    }
+}
+
 static void first_beat(snoop_t *snoop, int kind, const l2m_dat_t *dat) {
   observed_t seen;
   if (snoop->deferred) seen = snoop->seen;
@@ -1376,15 +1433,13 @@ void l2m_txdat(const l2m_dat_t *dat) {
       wb_t *wb = &wbs[i];
       int resp;
       if (!wb->live || wb->phase != PH_DBID || wb->tgt != dat->tgt || wb->dbid != dat->txn_id) continue;
+      if (wb->beats == 0 && !wb->snooped) release_wb(wb, dat->resp == L2M_RESP_I);
       resp = wb->snooped ? L2M_RESP_I : wb->leave_state == L2M_SD ? L2M_RESP_SD_PD : L2M_RESP_UD_PD;
       if (dat->resp != resp) fail("CopyBackWrData of buffer %d resp %d, expected %d", i, dat->resp, resp);
       if (dat->home_nid != 0 || dat->dbid != 0) fail("CopyBackWrData of buffer %d has nonzero unused fields", i);
       if (wb->beats == 0) wb->beats = 3;
       check_beat("CopyBackWrData", dat->txn_id, dat, wb->data, &wb->beats);
-      if (wb->beats == 0) {
-        wb->live = 0;
-        find_line(wb->line, 1)->wb = -1;
-      }
+      if (wb->beats == 0) free_wb(wb, 1);
       return;
     }
     fail("CopyBackWrData to node %d TxnID %d matches no buffer entry after CompDBIDResp", dat->tgt, dat->txn_id);

@@ -469,9 +469,127 @@ static void check_buffer_and_errors(void) {
   expect(l2m_errors() == 1, "walk ahead of a refused miss caught");
 }
 
+/* a snoop that arrives now and is answered later, without data (kind 0) or with SnpRespData (kind 1) */
+static int snoop_arrive(uint64_t line, int opcode) {
+  int txn = next_snoop_txn++;
+  l2m_snp_t snp = {0, HOME(line), txn, 5, 77, opcode, line};
+  l2m_rxsnp(&snp);
+  return txn;
+}
+
+static void snoop_answer(uint64_t line, int txn, int kind, int resp, const uint8_t *data) {
+  if (kind == 0) {
+    l2m_rsp_t rsp = {HOME(line), 0, txn, L2M_RSP_SNP_RESP, 0, resp, 0, 0, 0};
+    l2m_txrsp(&rsp);
+    return;
+  }
+  dat_out(HOME(line), txn, L2M_DAT_SNP_RESP_DATA, resp, 0, 0, 0, data);
+  dat_out(HOME(line), txn, L2M_DAT_SNP_RESP_DATA, resp, 0, 0, 1, data);
+}
+
+/* a dirty line written back for its CleanInvalid, up to its WriteBackFull on TXREQ as buffer entry 0 */
+static void buffered_writeback(uint64_t line, uint8_t *store) {
+  uint8_t memory[64];
+  init();
+  fill_line(memory, 21);
+  fill_line(store, 22);
+  miss(0, L2M_STORE, line, 0, L2M_RESP_UC, memory, ~0ull, store);
+  l2m_request(1, L2M_CLEAN_INVALID, line, 0, NULL);
+  send_req(64, L2M_REQ_WRITE_BACK_FULL, line, 1, 0);
+}
+
+static void finish_clean_invalid(uint64_t line) {
+  send_req(5, L2M_REQ_CLEAN_INVALID, line, 1, 0);
+  rsp_in(HOME(line), 5, L2M_RSP_COMP, 0, 0, 0, 0);
+  l2m_response(1, 0, NULL);
+}
+
+static void copy_back(uint64_t line, int dbid, int resp, int beat, const uint8_t *data) {
+  dat_out(HOME(line), dbid, L2M_DAT_COPY_BACK_WR_DATA, resp, 0, 0, beat, data);
+}
+
+static void check_buffer_crossings(void) {
+  uint8_t store[64], other[64];
+  uint64_t line = 0x6000;
+  int txn, before;
+
+  /* a snoop that passed while the entry was live, answered after an error Comp freed it */
+  buffered_writeback(line, store);
+  txn = snoop_arrive(line, L2M_SNP_UNIQUE);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP, L2M_ERR_NDERR, 0, 0, 0);
+  snoop_answer(line, txn, 1, L2M_RESP_I_PD, store);
+  finish_clean_invalid(line);
+  expect(l2m_errors() == 0 && l2m_final_check() == 0 && l2m_count(L2M_EV_SNOOP_WB_FREED) == 1,
+         "snoop answered from a WriteBack entry that an error Comp freed later");
+  buffered_writeback(line, store);
+  txn = snoop_arrive(line, L2M_SNP_UNIQUE);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP, L2M_ERR_NDERR, 0, 0, 0);
+  snoop_answer(line, txn, 0, L2M_RESP_I, store);
+  finish_clean_invalid(line);
+  expect(l2m_errors() == 0 && l2m_final_check() == 0, "snoop answered from the line in I after an error Comp");
+  buffered_writeback(line, store);
+  txn = snoop_arrive(line, L2M_SNP_UNIQUE);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP, L2M_ERR_NDERR, 0, 0, 0);
+  fill_line(other, 23);
+  before = l2m_errors();
+  snoop_answer(line, txn, 1, L2M_RESP_I_PD, other);
+  expect(l2m_errors() > before, "freed entry answered with other data caught");
+  buffered_writeback(line, store);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP, L2M_ERR_NDERR, 0, 0, 0);
+  txn = snoop_arrive(line, L2M_SNP_UNIQUE);
+  before = l2m_errors();
+  snoop_answer(line, txn, 1, L2M_RESP_I_PD, store);
+  expect(l2m_errors() > before, "data from an entry freed before the snoop arrived caught");
+
+  /* snoops between CompDBIDResp and the first CopyBackWrData beat go either side of the release */
+  buffered_writeback(line, store);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP_DBID_RESP, 0, 0, 9, 0);
+  txn = snoop_arrive(line, L2M_SNP_SHARED);
+  snoop_answer(line, txn, 0, L2M_RESP_I, store);
+  copy_back(line, 9, L2M_RESP_UD_PD, 0, store);
+  copy_back(line, 9, L2M_RESP_UD_PD, 1, store);
+  finish_clean_invalid(line);
+  expect(l2m_errors() == 0 && l2m_final_check() == 0 && l2m_count(L2M_EV_SNOOP_WB_RELEASED) == 1,
+         "snoop after the release answered SnpResp_I");
+  buffered_writeback(line, store);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP_DBID_RESP, 0, 0, 9, 0);
+  txn = snoop_arrive(line, L2M_SNP_SHARED);
+  snoop_answer(line, txn, 1, L2M_RESP_I_PD, store);
+  copy_back(line, 9, L2M_RESP_I, 0, store);
+  copy_back(line, 9, L2M_RESP_I, 1, store);
+  finish_clean_invalid(line);
+  expect(l2m_errors() == 0 && l2m_final_check() == 0, "snoop ahead of the release answered with data");
+  buffered_writeback(line, store);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP_DBID_RESP, 0, 0, 9, 0);
+  txn = snoop_arrive(line, L2M_SNP_SHARED);
+  copy_back(line, 9, L2M_RESP_I, 0, store);
+  snoop_answer(line, txn, 1, L2M_RESP_I_PD, store);
+  copy_back(line, 9, L2M_RESP_I, 1, store);
+  finish_clean_invalid(line);
+  expect(l2m_errors() == 0 && l2m_final_check() == 0, "CopyBackWrData Resp I ahead of the snoop data");
+  buffered_writeback(line, store);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP_DBID_RESP, 0, 0, 9, 0);
+  txn = snoop_arrive(line, L2M_SNP_SHARED);
+  copy_back(line, 9, L2M_RESP_UD_PD, 0, store);
+  before = l2m_errors();
+  snoop_answer(line, txn, 1, L2M_RESP_I_PD, store);
+  expect(l2m_errors() > before, "data after a release with Resp UD_PD caught");
+  buffered_writeback(line, store);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP_DBID_RESP, 0, 0, 9, 0);
+  before = l2m_errors();
+  copy_back(line, 9, L2M_RESP_I, 0, store);
+  expect(l2m_errors() > before, "CopyBackWrData Resp I with no snoop caught");
+  buffered_writeback(line, store);
+  txn = snoop_arrive(line, L2M_SNP_SHARED);
+  before = l2m_errors();
+  snoop_answer(line, txn, 0, L2M_RESP_I, store);
+  expect(l2m_errors() > before, "SnpResp_I before CompDBIDResp caught");
+}
+
 int main(void) {
   check_snoop_order();
   check_buffer_and_errors();
+  check_buffer_crossings();
   check_snoop_table();
   check_request_table();
   printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
