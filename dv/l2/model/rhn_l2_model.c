@@ -1057,6 +1057,7 @@ static void txreq_wb(const l2m_req_t *req) {
   wb->line = req->line;
   wb->leave_state = leave_state;
   wb->snooped = snooped;
+  wb->released = 0;
   wb->beats = 0;
   line->wb = index;
   if (l2m_wb_live() == L2M_WB) counts[L2M_EV_WB_FULL]++;

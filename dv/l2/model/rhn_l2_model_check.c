@@ -584,6 +584,18 @@ static void check_buffer_crossings(void) {
   before = l2m_errors();
   snoop_answer(line, txn, 0, L2M_RESP_I, store);
   expect(l2m_errors() > before, "SnpResp_I before CompDBIDResp caught");
+
+  /* a released entry passes nothing on to the next WriteBack in the same buffer entry */
+  buffered_writeback(line, store);
+  rsp_in(HOME(line), 64, L2M_RSP_COMP_DBID_RESP, 0, 0, 9, 0);
+  copy_back(line, 9, L2M_RESP_UD_PD, 0, store);
+  copy_back(line, 9, L2M_RESP_UD_PD, 1, store);
+  finish_clean_invalid(line);
+  miss(2, L2M_STORE, line, 0, L2M_RESP_UC, other, ~0ull, store);
+  l2m_request(3, L2M_CLEAN_INVALID, line, 0, NULL);
+  send_req(64, L2M_REQ_WRITE_BACK_FULL, line, 1, 0);
+  expect(snoop(line, L2M_SNP_SHARED, 1, L2M_RESP_I_PD, 0, 0, store) && l2m_errors() == 0,
+         "snoop of a new WriteBack in a buffer entry that was released before");
 }
 
 int main(void) {

@@ -92,7 +92,7 @@ module rhn_l2_tb;
   snp_flit_t rxsnp_now;
 
   // measurements
-  int hit_latency_max, miss_latency_max, snoop_latency_max;
+  int hit_latency_max, miss_latency_max, snoop_latency_max, snoops_measured;
   int miss_latency_alone;
   longint miss_latency_cycle;
   longint victim_sent_at = -1;
@@ -110,6 +110,12 @@ module rhn_l2_tb;
   int tb_counts[int];
   real hit_rate_alone, hit_rate_under_misses;
   int misses_left;
+
+  // requests placed on the port in a given cycle, and the cycles each ID was taken and answered
+  l2_req_t timed_req[$];
+  longint timed_at[$];
+  longint taken_log[L2NumSlots][$];
+  longint answer_log[L2NumSlots][$];
 
   function automatic void fail(string message);
     failures++;
@@ -186,11 +192,14 @@ module rhn_l2_tb;
       if (flit.opcode == RspSnpResp && snoop_offered.exists(int'(flit.txn_id))) begin
         int latency = int'(cycle - snoop_offered[int'(flit.txn_id)]);
         if (latency > snoop_latency_max) snoop_latency_max = latency;
+        snoops_measured++;
+        snoop_offered.delete(int'(flit.txn_id));
       end
     end
     if (bus.cb.rsp_valid) begin
       l2_rsp_t rsp = bus.cb.rsp;
       int hits = rhn_l2_dpi_count(EvHit);
+      answer_log[rsp.id].push_back(cycle);
       rhn_l2_dpi_response(int'(rsp.id), int'(rsp.error), rsp.data);
       if (rhn_l2_dpi_count(EvHit) != hits && hit_measured[rsp.id]) begin
         int latency = int'(cycle - cluster.offered_at[rsp.id]);
@@ -211,6 +220,7 @@ module rhn_l2_tb;
       rhn_l2_dpi_request(int'(req_now.id), int'(req_now.op), longint'(req_now.addr), longint'(req_now.be),
                          req_now.data);
       cluster.accepted(req_now);
+      taken_log[req_now.id].push_back(cycle);
       hit_measured[req_now.id] = unloaded;
       if (req_now.op == L2OpLoad && rhn_l2_dpi_line_state(longint'(req_now.addr)) == 0 && unloaded)
         miss_offered[longint'(req_now.addr)] = cluster.offered_at[req_now.id];
@@ -228,6 +238,7 @@ module rhn_l2_tb;
     end
     if (rxsnp_on) begin
       if (rhn_l2_dpi_live() == 0) snoop_offered[int'(rxsnp_now.txn_id)] = cycle;
+      else snoop_offered.delete(int'(rxsnp_now.txn_id));
       rhn_l2_dpi_snp(int'(rxsnp_now.tgt_id), int'(rxsnp_now.src_id), int'(rxsnp_now.txn_id),
                      int'(rxsnp_now.fwd_nid), int'(rxsnp_now.fwd_txn_id), int'(rxsnp_now.opcode),
                      longint'(rxsnp_now.addr));
@@ -295,6 +306,13 @@ module rhn_l2_tb;
     bus.cb.rxdat_flit <= rxdat_now;
     bus.cb.rxsnp_valid <= rxsnp_on;
     bus.cb.rxsnp_flit <= rxsnp_now;
+
+    if (!req_on && timed_req.size() != 0 && timed_at[0] <= cycle + 1) begin
+      req_now = timed_req.pop_front();
+      void'(timed_at.pop_front());
+      req_on = 1;
+      cluster.offered_at[req_now.id] = cycle + 1;
+    end
 
     // the request stays on the port until it is taken
     if (!req_on && traffic_on && cluster.next_request(req_now)) begin
@@ -467,6 +485,97 @@ module rhn_l2_tb;
     knobs.requests = 0;
   endtask
 
+  function automatic l2_req_t load_of(int id, longint line);
+    l2_req_t req = '0;
+    req.id = l2_slot_t'(id);
+    req.op = L2OpLoad;
+    req.addr = line_addr_t'(line);
+    return req;
+  endfunction
+
+  task automatic settle(int extra);
+    longint start = cycle;
+    while ((timed_req.size() != 0 || req_on || rhn_l2_dpi_live() != 0 || !home.idle()) && cycle - start < 20000)
+      cycle_once();
+    repeat (extra) cycle_once();
+  endtask
+
+  // a Load hit, and the same ID offered again one cycle before, in or one cycle after the cycle of its response
+  task automatic reuse_ids_at_response();
+    longint line_a = longint'(NumSets);
+    longint line_b = longint'(NumSets) + 1;
+    int latency = -1;
+    timed_req.push_back(load_of(0, line_a));
+    timed_at.push_back(cycle + 2);
+    timed_req.push_back(load_of(1, line_b));
+    timed_at.push_back(cycle + 3);
+    settle(4);
+
+    for (int trial = 0; trial < knobs.reuse_trials; trial++) begin
+      int id = 2 + trial % (L2NumSlots - 2);
+      int offset = trial % 3 - 1;
+      longint first_taken, first_answer, reuse_taken;
+      l2_req_t reuse;
+      taken_log[id].delete();
+      answer_log[id].delete();
+
+      timed_req.push_back(load_of(id, line_a));
+      timed_at.push_back(cycle + 2);
+      repeat (2) cycle_once();
+      if (taken_log[id].size() != 1) begin
+        fail($sformatf("reuse trial %0d: the first request of ID %0d was not taken when offered", trial, id));
+        settle(4);
+        continue;
+      end
+      first_taken = taken_log[id][0];
+
+      // the first trial learns the hit latency, and the reuse then follows well after the response
+      reuse = load_of(id, (trial / 3) % 2 == 0 ? line_a : line_b);
+      if ((trial / 6) % 2 == 1) begin
+        reuse.op = L2OpStore;
+        reuse.be = {rng.next(), rng.next()};
+        reuse.data = rng.line();
+      end
+      timed_req.push_back(reuse);
+      timed_at.push_back(latency < 0 ? first_taken + 20 : first_taken + longint'(latency + offset));
+      settle(12);
+
+      if (answer_log[id].size() == 0 || taken_log[id].size() != 2) begin
+        fail($sformatf("reuse trial %0d: ID %0d taken %0d times and answered %0d times", trial, id,
+                       taken_log[id].size(), answer_log[id].size()));
+        continue;
+      end
+      first_answer = answer_log[id][0];
+      reuse_taken = taken_log[id][1];
+      if (latency < 0) latency = int'(first_answer - first_taken);
+      case (reuse_taken - first_answer)
+        -1: tb_counts[TbReuseBefore]++;
+        0: tb_counts[TbReuseAt]++;
+        1: tb_counts[TbReuseAfter]++;
+        default: ;
+      endcase
+
+      // the trials after a mismatch would only repeat it
+      if (failures != 0 || rhn_l2_dpi_errors() != 0) break;
+    end
+  endtask
+
+  // SnpOnce to clean lines of a drained cache, one at a time, so that every one meets an idle cache
+  task automatic snoop_idle_lines();
+    int sent = 0;
+    for (int tag = 1; tag <= knobs.tags && sent < 8; tag++) begin
+      for (int set = 0; set < knobs.sets && sent < 8; set++) begin
+        longint line = longint'(tag) * longint'(NumSets) + longint'(set) * longint'(NumSets / knobs.sets);
+        int state = rhn_l2_dpi_line_state(line);
+        if (state != 1 && state != 2) continue;
+        home.busy[line] = 1;
+        home.send_snoop(line, SnpOnce, 0, 0, cycle, cycle + 1);
+        sent++;
+        settle(4);
+      end
+    end
+  endtask
+
   // the error log must hold exactly what the model predicts
   task automatic check_error_log();
     int valid, overflow, code, node, txn_id, id, count, same_cycle;
@@ -521,12 +630,12 @@ module rhn_l2_tb;
 
   function automatic string event_name(int event_id);
     if (event_id < NumEvents) return EventNames[event_id];
-    return event_id == TbResetsInTraffic ? "resets_in_traffic" : "first_cycle_offers";
+    return TbCountNames[event_id-NumEvents];
   endfunction
 
   function automatic void print_summary();
     string line = "summary:";
-    for (int i = 0; i <= TbFirstCycleOffers; i++) line = {line, $sformatf(" %s %0d", event_name(i), event_count(i))};
+    for (int i = 0; i <= TbLastCount; i++) line = {line, $sformatf(" %s %0d", event_name(i), event_count(i))};
     $display("%s outside_rules %0d injected_errors %0d", line, home.outside_rules, home.injected_errors);
   endfunction
 
@@ -552,7 +661,7 @@ module rhn_l2_tb;
         if (miss_latency_max == 0) fail("no unloaded miss was measured");
       end
       "l2_snoop_latency": begin
-        $display("l2_snoop_latency: %0d cycles at most", snoop_latency_max);
+        $display("l2_snoop_latency: %0d cycles at most over %0d snoops", snoop_latency_max, snoops_measured);
         if (snoop_latency_max > SnoopLatencyMax) fail($sformatf("snoop latency %0d", snoop_latency_max));
         if (snoop_latency_max == 0) fail("no unloaded snoop was measured");
       end
@@ -605,6 +714,7 @@ module rhn_l2_tb;
     if (test_name == "l2_register_reset_values") check_reset_values();
     traffic_on = 1;
     if (test_name == "l2_hit_under_miss") measure_hit_under_miss();
+    if (test_name == "l2_id_reuse_at_response") reuse_ids_at_response();
     while (cluster.issued < knobs.requests && cycle < Watchdog * 4) begin
       cycle_once();
       if (!window_open && window_start < 0 && cluster.issued >= knobs.requests / 4) begin
@@ -626,6 +736,7 @@ module rhn_l2_tb;
     end
     window_open = 0;
     drain();
+    if (test_name == "l2_snoop_latency") snoop_idle_lines();
     if (knobs.flush_at >= 0 && !flushed) flush();
 
     check_idle();

@@ -80,19 +80,30 @@ package rhn_l2_tb_pkg;
   localparam int EvFlushDrain = 21;
   localparam int EvFlushMru = 22;
   localparam int EvSnoopWbRetried = 23;
-  localparam int NumEvents = 24;
+  localparam int EvSnoopWbFreed = 24;
+  localparam int EvSnoopWbReleased = 25;
+  localparam int NumEvents = 26;
 
   // summary names of the model counters
   localparam string EventNames[NumEvents] = '{
     "hits", "fills", "error_fills", "snoops", "forwarded", "buffered", "victims", "retries", "early_grants",
     "lost_copies", "reordered", "snoops_on_fill", "forwards_to_buffer", "lost_to_snp_unique", "sets_reserved",
     "mshrs_full", "buffer_full", "slots_full", "snoops_in_flush", "waits_on_retried_buffer", "clean_shared_dirty",
-    "flush_drains", "flush_over_make_read_unique", "snoops_on_retried_buffer"
+    "flush_drains", "flush_over_make_read_unique", "snoops_on_retried_buffer", "snoops_on_freed_buffer",
+    "snoops_after_release"
   };
 
   // testbench counters, numbered after the model's
   localparam int TbResetsInTraffic = NumEvents;
   localparam int TbFirstCycleOffers = NumEvents + 1;
+  localparam int TbReuseBefore = NumEvents + 2;
+  localparam int TbReuseAt = NumEvents + 3;
+  localparam int TbReuseAfter = NumEvents + 4;
+  localparam int TbLastCount = TbReuseAfter;
+
+  localparam string TbCountNames[TbLastCount-NumEvents+1] = '{
+    "resets_in_traffic", "first_cycle_offers", "reuse_before_response", "reuse_at_response", "reuse_after_response"
+  };
 
   // performance targets of the specification
   localparam int HitLatencyMax = 8;
@@ -169,6 +180,7 @@ package rhn_l2_tb_pkg;
     int wb_delay_max = -1;
     bit flush_snoops = 0;
     bit flush_on_make_read_unique = 0;
+    int reuse_trials = 0;
     // least count of each event that the test must show, by event number
     int need[int];
   endclass
@@ -825,6 +837,20 @@ package rhn_l2_tb_pkg;
         knobs.resets = 1;
         knobs.requests = 200;
         knobs.need[TbFirstCycleOffers] = 2;
+      end
+      "l2_id_reuse_at_response": begin
+        knobs.requests = 0;
+        knobs.reuse_trials = 60;
+        knobs.retry_pct = 0;
+        knobs.retry_wb_pct = 0;
+        knobs.error_pct = 0;
+        knobs.wb_error_pct = 0;
+        knobs.agent_per_mille = 0;
+        knobs.rogue_per_mille = 0;
+        knobs.tx_credit_pct = 100;
+        knobs.need[TbReuseBefore] = 10;
+        knobs.need[TbReuseAt] = 10;
+        knobs.need[TbReuseAfter] = 10;
       end
       "l2_snoop_crosses_fill": begin
         knobs.requests = 1500;
