@@ -24,13 +24,14 @@ VERILATOR_WARN := -Wall
 VERILATOR_SIM := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique --x-initial unique
 VERILATOR_SIM_ERR := -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 
-.PHONY: all lint test elab model unit l2 top mutants coverage formal synth synth-units pnr gate clean help
+.PHONY: all lint test elab model unit l2 system top mutants coverage formal synth synth-units pnr gate clean help
 
 all: lint test elab
 
 help:
 	@echo "make lint | test | elab | model | unit UNIT=hazard|sf|l2_pipe | test VARIANT=dmt|axi [TEST=name] [SEED=n]"
 	@echo "make test BLOCK=l2 [TEST=name] [SEED=n]"
+	@echo "make test BLOCK=system VARIANT=dmt|axi [TEST=name] [SEED=n]"
 
 # lint: every shipped build and unit build under Verilator -Wall and slang
 lint:
@@ -59,6 +60,8 @@ unit:
 test:
 ifeq ($(BLOCK),l2)
 	@$(MAKE) --no-print-directory l2 TEST=$(TEST) SEED=$(SEED)
+else ifeq ($(BLOCK),system)
+	@$(MAKE) --no-print-directory system VARIANT=$(VARIANT) TEST=$(TEST) SEED=$(SEED)
 else
 	@set -e; if [ "$(TEST)" = all ]; then for unit in $(UNITS); do \
 	  $(MAKE) --no-print-directory unit UNIT=$$unit SEED=$(SEED) TEST=all; \
@@ -70,6 +73,11 @@ endif
 # cluster cache top-level testbench
 l2:
 	@$(MAKE) --no-print-directory -f dv/l2/tb/tb.mk TEST=$(TEST) SEED=$(SEED) BUILD=$(BUILD)/tb_l2 JOBS=$(JOBS) run
+
+# system test: four cluster caches and one slice of the variant through a behavioural fabric
+system:
+	@$(MAKE) --no-print-directory -f dv/system/system.mk VARIANT=$(VARIANT) TEST=$(TEST) SEED=$(SEED) \
+	  BUILD=$(BUILD)/system_$(VARIANT) JOBS=$(JOBS) run
 
 top:
 	@$(MAKE) --no-print-directory -f dv/tb/tb.mk VARIANT=$(VARIANT) TEST=$(TEST) SEED=$(SEED) \
