@@ -188,6 +188,12 @@
     snoop_line[c][flit.txn_id[5:0]] = line_of(flit.addr);
     snoop_op[c][flit.txn_id[5:0]] = flit.opcode;
     snoops_seen++;
+    snoop_kinds[flit.opcode.name()] = snoop_kinds.exists(flit.opcode.name()) ? snoop_kinds[flit.opcode.name()] + 1 : 1;
+    if (flit.opcode == SnpCleanInvalid) begin
+      int k = line_of(flit.addr);
+      clean_invalid_snoops[k] = clean_invalid_snoops.exists(k) ? clean_invalid_snoops[k] + 1 : 1;
+      clean_invalid_order.push_back(k);
+    end
   endfunction
 
   function automatic void cache_rxrsp(int c, rsp_flit_t flit);

@@ -30,6 +30,8 @@
   function automatic void route_dat(dat_flit_t flit);
     dat_item_t item;
     int c = cache_of(flit.tgt_id);
+    if (fault == 3 && c >= 0 && flit.opcode == DatCompData && flit.resp == RespSc && ++fault_count >= 40)
+      flit.resp = RespUc;
     item.flit = flit;
     item.due = now + delay();
     if (flit.tgt_id == HomeNodeId) slice_dat_q.push_back(item);
@@ -52,7 +54,7 @@
     hold_requests[c] = 1'b0;
     foreach (slice_req_q[i]) begin
       if (slice_req_q[i].due == Never && cache_of(slice_req_q[i].flit.src_id) == c)
-        slice_req_q[i].due = now + delay();
+        slice_req_q[i].due = now + 1;
     end
   endfunction
 

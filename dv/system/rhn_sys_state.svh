@@ -173,7 +173,10 @@
   int memory_latency_min;
   int memory_latency_max;
 
-  // run state
+  // run state, with a planted fault to show that the checks fire (1 a lost memory write, 2 a stale direct
+  // read, 3 a shared grant turned unique)
+  int fault;
+  int fault_count;
   longint now;
   longint last_progress;
   int failures;
@@ -188,6 +191,9 @@
   longint forwards_seen;
   longint copy_backs_seen;
   longint dmt_reads;
+  longint snoop_kinds[string];
+  longint clean_invalid_snoops[int];
+  int clean_invalid_order[$];
 
   function automatic void fail(string message);
     failures++;

@@ -405,9 +405,61 @@
     final_checks();
   endtask
 
+  // a full filter set, then an allocating miss whose victim is the line that another cluster asks for, released
+  // a few cycles apart in either order; the victim is predicted from the bank pointer as the specification
+  // moves it, and each set is used once
+  task automatic test_victim_with_waiting_request();
+    int offsets[8] = '{-3, -1, 0, 2, 4, 7, 10, 14};
+    int pointer[4] = '{0, 0, 0, 0};
+    int waited = 0;
+    int replayed = 0;
+    bit error;
+    defaults();
+    for (int f = 0; f < 8; f++) begin
+      int bank = f % 4;
+      int victim = f + 16 * ((pointer[bank] + 1) % 16);
+      int offset = offsets[(f + seed) % 8];
+      int load_ticket;
+      int store_ticket;
+      int first = clean_invalid_order.size();
+      for (int j = 0; j < 8; j++) access(0, L2OpLoad, f + 16 * j);
+      for (int j = 8; j < 16; j++) access(1, L2OpLoad, f + 16 * j);
+      hold_requests[2] = 1'b1;
+      hold_requests[3] = 1'b1;
+      load_ticket = request(2, L2OpLoad, f + 256);
+      store_ticket = request(3, L2OpStore, victim, 8'h5a);
+      while (held_request(2) < 0 || held_request(3) < 0) @(negedge clk);
+      if (offset < 0) begin
+        release_requests(3);
+        wait_cycles(-offset);
+        release_requests(2);
+      end else begin
+        release_requests(2);
+        wait_cycles(offset);
+        release_requests(3);
+      end
+      wait_ticket(load_ticket, error);
+      wait_ticket(store_ticket, error);
+      access(0, L2OpLoad, victim);
+      if (clean_invalid_order.size() > first && clean_invalid_order[first] == victim) waited++;
+      else replayed++;
+      for (int i = first; i < clean_invalid_order.size(); i++) begin
+        int k = clean_invalid_order[i];
+        if (k % 16 == f && k < 256) pointer[bank] = k / 16;
+      end
+    end
+    $display("victims back-invalidated ahead of a waiting request %0d, allocations replayed %0d", waited, replayed);
+    if (waited == 0) fail("no victim was back-invalidated while a request to it waited");
+    few_lines_pool();
+    start_traffic(300, 30);
+    wait_traffic();
+    final_checks();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "system_random_few_lines";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("FAULT=%d", fault)) fault = 0;
     rng_state = 32'h9e37_79b9 ^ (32'(seed) * 32'h0101_0101 + 32'd1);
     defaults();
     reset_system();
@@ -420,11 +472,13 @@
       "system_make_read_unique_race": test_make_read_unique_race();
       "system_snoop_crosses_writeback": test_snoop_crosses_copy_back(1'b0);
       "system_forward_to_evicting_owner": test_snoop_crosses_copy_back(1'b1);
+      "system_victim_with_waiting_request": test_victim_with_waiting_request();
       default: fail($sformatf("no test %s", test_name));
     endcase
     $display("stats: cycles %0d loads checked %0d stores %0d i/o %0d fills %0d snoops %0d forwards %0d copy-backs %0d direct reads %0d",
              now, loads_checked, stores_done, io_done, fills_seen, snoops_seen, forwards_seen, copy_backs_seen,
              dmt_reads);
+    foreach (snoop_kinds[name]) $display("stats: %s %0d", name, snoop_kinds[name]);
     if (failures == 0) $display("TEST %s SEED %0d PASSED", test_name, seed);
     else $display("TEST %s SEED %0d FAILED with %0d errors", test_name, seed, failures);
     $finish;
