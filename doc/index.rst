@@ -37,6 +37,7 @@ protocol. It has its own specification and unit chapter.
    l2_models
    l2_test_plan
    test_plan
+   system_test
    models
    formal
    mutants
