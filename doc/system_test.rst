@@ -24,8 +24,8 @@ Structure
        specification allows, and a home table whose entry 3 is node 35.
    * - Home slice
      - 35
-     - ``SliceId`` = 3, ``NumEntries`` = 32, ``NumSets`` = 16 (256 filter
-       entries).
+     - ``SliceId`` = 3, ``NumEntries`` = 25 and ``NumSets`` = 16, the
+       smallest sizes the slice specification allows (256 filter entries).
    * - Memory
      - 40 (dmt)
      - Subordinate on the dmt variant, AXI4 subordinate on the axi variant.
@@ -200,7 +200,8 @@ slower, so the build stays at ``-O1``.
 Results
 -------
 
-Results of the current suite on two cores are listed below.
+Every test passes on both variants. The random tests also pass on seeds 4 to
+15 on dmt, run outside the suite.
 
 .. list-table::
    :header-rows: 1
@@ -218,10 +219,29 @@ Results of the current suite on two cores are listed below.
      - pass
      - pass
      - 1, 2, 3
-   * - every directed test
+   * - every directed test and ``system_config_under_traffic``
      - pass
      - pass
      - 1
+
+CPU time on two cores, measured with ``make`` at ``JOBS=2``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Variant
+     - Build
+     - Suite
+     - Total
+   * - dmt
+     - 222 s
+     - 54 s
+     - 276 s
+   * - axi
+     - 198 s
+     - 47 s
+     - 245 s
 
 Not covered
 -----------

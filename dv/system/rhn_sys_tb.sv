@@ -3,7 +3,7 @@ module rhn_sys_tb;
   import rhn_pkg::*;
   import rhn_l2_pkg::*;
 
-  parameter int unsigned NumEntries = 32;
+  parameter int unsigned NumEntries = 25;
   parameter int unsigned NumSets = 16;
   parameter int unsigned L2Sets = 64;
 

@@ -360,6 +360,26 @@
     final_checks();
   endtask
 
+  // cluster 5 leaves the domain in the middle of its own traffic and the others'; after the walk it holds
+  // nothing, then it rejoins
+  task automatic test_exit_under_traffic();
+    int c = 1;
+    random_knobs();
+    many_lines_pool();
+    start_traffic(2500, 200);
+    wait_cycles(4000);
+    errors_allowed[c] = 1'b1;
+    apb_write(SlicePort, RegDomainExit, 32'(1 << cluster_node(c)));
+    poll(SlicePort, RegDomainStatus, 32'(1 << cluster_node(c)), 32'h0, 200000, "domain exit");
+    foreach (latest[k]) begin
+      if (get_state(c, k) != StI) fail($sformatf("cluster %0d holds line %0d after its exit", cluster_node(c), k));
+    end
+    apb_write(SlicePort, RegDomainMember, 32'(1 << cluster_node(c)));
+    wait_traffic();
+    final_checks(4);
+    $display("requests of the exiting cluster completed with an error: %0d", error_responses[c]);
+  endtask
+
   // two sharers store at once; the racing ReadUnique of a third cluster takes the MakeReadUnique's copy
   task automatic test_make_read_unique_race();
     int k = 21;
@@ -469,6 +489,7 @@
       "system_config_under_traffic": test_config_under_traffic();
       "system_cache_reset": test_cache_reset();
       "system_exit_read_unique_in_flight": test_exit_read_unique_in_flight();
+      "system_exit_under_traffic": test_exit_under_traffic();
       "system_make_read_unique_race": test_make_read_unique_race();
       "system_snoop_crosses_writeback": test_snoop_crosses_copy_back(1'b0);
       "system_forward_to_evicting_owner": test_snoop_crosses_copy_back(1'b1);

@@ -12,7 +12,7 @@ L2_F := rtl/rhn_l2_top.f
 MODELS_F := dv/models/models.f
 
 TESTS := system_random_few_lines system_random_many_lines system_config_under_traffic system_cache_reset \
-         system_exit_read_unique_in_flight system_make_read_unique_race system_snoop_crosses_writeback \
+         system_exit_read_unique_in_flight system_exit_under_traffic system_make_read_unique_race system_snoop_crosses_writeback \
          system_forward_to_evicting_owner system_victim_with_waiting_request
 RANDOM_TESTS := system_random_few_lines system_random_many_lines
 RANDOM_SEEDS := 1 2 3
@@ -22,7 +22,7 @@ TB_SOURCES := $(TB_DIR)/rhn_sys_tb.sv
 TB_INCLUDES := $(wildcard $(TB_DIR)/*.svh)
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
-                   --x-assign unique --x-initial unique -CFLAGS -O0 -Irtl -I$(TB_DIR) --top-module rhn_sys_tb \
+                   --x-assign unique --x-initial unique -CFLAGS -O1 -Irtl -I$(TB_DIR) --top-module rhn_sys_tb \
                    --unroll-count 1 \
                    $(DEFINES_$(VARIANT))
 
