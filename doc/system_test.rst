@@ -57,12 +57,14 @@ a direct read without ReadReceipt is a failure, because the slice must hold
 it. On the axi variant the ready signals are random and write data is paired
 with addresses in order.
 
-The I/O requester sends ReadOnce (30% of them ordered, 30% with CompAck),
-ReadOnceCleanInvalid, WriteUniqueFull and WriteUniquePtl, at most one per line
-and one ordered read at a time. It handles RetryAck and PCrdGrant in either
-order. The caches get Load (about 55%), Store (25% to 55%, half of them full
-lines) and CleanShared and CleanInvalid (6%) on random lines of the pool, with
-up to ``max_outstanding`` requests per cache.
+The I/O requester sends ReadOnce (40%, a third of them ordered and a third
+with CompAck), ReadOnceCleanInvalid (10%), WriteUniqueFull (25%) and
+WriteUniquePtl (25%), at most one per line and one ordered read at a time. It
+handles RetryAck and PCrdGrant in either order. Each cache gets Store (25% to
+55%, half of them full lines), CleanShared and CleanInvalid (6% together) and
+Load on random lines of the pool, with 4 to 64 requests outstanding. The
+random tests draw these shares, the credit rate (25% to 100% a cycle), the
+fabric delays and the AXI ready rate from the seed.
 
 Checks
 ------
@@ -118,12 +120,9 @@ data is sent.
    * - Link layer
      - No block sends without a credit, TXRSP lane 1 carries only RetryAck
        and PCrdGrant, and every flit goes to a node of the system.
-   * - Memory order
-     - See the memory model above.
 
-The blocks are built with ``--assert``, so the slice's checks of the
-requester rules at its request port and every other assertion of both blocks
-stop the run when they fire.
+The blocks are built with ``--assert``, so every assertion in the RTL of both
+blocks is on and stops the run when it fires.
 
 The plusarg ``+FAULT`` plants a fault in the testbench to show that the checks
 fire: 1 drops the 20th memory write, 2 returns the initial line on the 20th
@@ -161,6 +160,11 @@ Tests
        of the cluster must complete with an error (``ErrNonMember`` in the
        slice's log, ``L2ErrCompletion`` in the cache's), while the other
        caches run. After the walk the cluster rejoins and runs traffic.
+   * - ``system_exit_under_traffic``
+     - Cluster 5 leaves the domain in the middle of many-lines traffic of
+       all four caches. After its status bit clears the cluster must hold
+       no line, and its requests may complete with an error until it
+       rejoins.
    * - ``system_make_read_unique_race``
      - Clusters 0 and 5 share a line. Cluster 0's MakeReadUnique is held in
        the fabric while cluster 10's ReadUnique takes the line, so the

@@ -68,7 +68,8 @@
     end
   endfunction
 
-  // a store of cache c that is visible has been performed, and so has every older store of c to its line
+  // A visible store has been performed, and so has every older store of its cache to the line, because the
+  // cache performs them in port order.
   function automatic void perform_upto(int id);
     int k = stores[id].line;
     int c = stores[id].writer;
@@ -128,8 +129,7 @@
     end
   endfunction
 
-  // a read by requester node returns data that was the latest at some cycle of its window, and never
-  // older than what the requester saw before
+  // read window and per-requester order
   function automatic void check_read(int node, int k, logic [511:0] data, longint snap[8], string what);
     track_t earlier = seen_of(node, k);
     track_t updated = earlier;

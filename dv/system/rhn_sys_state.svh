@@ -173,8 +173,9 @@
   int memory_latency_min;
   int memory_latency_max;
 
-  // run state, with a planted fault to show that the checks fire (1 a lost memory write, 2 a stale direct
-  // read, 3 a shared grant turned unique)
+  // run state
+  // A planted fault shows that the checks fire: 1 drops a memory write, 2 returns a stale direct read, 3 turns
+  // shared grants unique.
   int fault;
   int fault_count;
   longint now;

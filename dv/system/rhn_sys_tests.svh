@@ -160,7 +160,7 @@
     wait_cycles(NumSets + L2Sets + 20);
   endtask
 
-  // flush every cache, wait for both blocks to go idle, then read their status and compare memory
+  // flush, idle, status and memory
   task automatic final_checks(int slice_error_code = 0);
     logic [31:0] value;
     longint start;
@@ -315,7 +315,7 @@
     final_checks();
   endtask
 
-  // a ReadUnique in the fabric when its cluster leaves the domain, then the walk, errors and rejoin
+  // exit with a ReadUnique in flight
   task automatic test_exit_read_unique_in_flight();
     int c = 1;
     bit error;
@@ -360,8 +360,7 @@
     final_checks();
   endtask
 
-  // cluster 5 leaves the domain in the middle of its own traffic and the others'; after the walk it holds
-  // nothing, then it rejoins
+  // exit under traffic, then rejoin
   task automatic test_exit_under_traffic();
     int c = 1;
     random_knobs();
@@ -380,7 +379,7 @@
     $display("requests of the exiting cluster completed with an error: %0d", error_responses[c]);
   endtask
 
-  // two sharers store at once; the racing ReadUnique of a third cluster takes the MakeReadUnique's copy
+  // MakeReadUnique losing its copy to a racing ReadUnique
   task automatic test_make_read_unique_race();
     int k = 21;
     bit error;
@@ -405,7 +404,7 @@
     final_checks();
   endtask
 
-  // the owner's WriteBackFull or Evict is held in the fabric while another cluster reads the line
+  // snoop crossing a held WriteBackFull or Evict
   task automatic test_snoop_crosses_copy_back(bit clean);
     int owner = 0;
     int k = 6;
@@ -425,9 +424,9 @@
     final_checks();
   endtask
 
-  // a full filter set, then an allocating miss whose victim is the line that another cluster asks for, released
-  // a few cycles apart in either order; the victim is predicted from the bank pointer as the specification
-  // moves it, and each set is used once
+  // victim back-invalidation racing a request to the victim line
+  // The victim is predicted from the bank pointer as the specification moves it, so each filter set is used
+  // once.
   task automatic test_victim_with_waiting_request();
     int offsets[8] = '{-3, -1, 0, 2, 4, 7, 10, 14};
     int pointer[4] = '{0, 0, 0, 0};
