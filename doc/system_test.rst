@@ -125,10 +125,11 @@ The blocks are built with ``--assert``, so every assertion in the RTL of both
 blocks is on and stops the run when it fires.
 
 The plusarg ``+FAULT`` plants a fault in the testbench to show that the checks
-fire: 1 drops the 20th memory write, 2 returns the initial line on the 20th
-direct read, 3 turns CompData_SC into CompData_UC from the 40th on. Each was
-run on ``system_random_few_lines`` seed 1 on dmt, and each failed it (stale
-Loads for 1 and 2, a unique grant beside a sharer for 3).
+fire: 1 drops every 20th memory write, 2 returns the initial line on every
+20th direct read, 3 turns every CompData_SC to a cache into CompData_UC from
+the 40th on. Each was run on ``system_random_few_lines`` seed 1 on dmt, and
+each failed it (stale Loads for 1 and 2, a unique grant beside a sharer for
+3).
 
 Tests
 -----
@@ -204,8 +205,10 @@ slower, so the build stays at ``-O1``.
 Results
 -------
 
-Every test passes on both variants. The random tests also pass on seeds 4 to
-15 on dmt, run outside the suite.
+Every test passes on both variants. Beyond the suite, the random tests,
+``system_config_under_traffic``, ``system_exit_under_traffic`` and
+``system_cache_reset`` pass on seeds 4 to 12 on dmt, and the first four of
+them on seeds 4 to 6 on axi.
 
 .. list-table::
    :header-rows: 1
@@ -223,12 +226,12 @@ Every test passes on both variants. The random tests also pass on seeds 4 to
      - pass
      - pass
      - 1, 2, 3
-   * - every directed test and ``system_config_under_traffic``
+   * - every other test
      - pass
      - pass
      - 1
 
-CPU time on two cores, measured with ``make`` at ``JOBS=2``:
+CPU time on two cores (``JOBS=2``), from a clean build directory:
 
 .. list-table::
    :header-rows: 1
@@ -239,13 +242,16 @@ CPU time on two cores, measured with ``make`` at ``JOBS=2``:
      - Suite
      - Total
    * - dmt
-     - 222 s
-     - 54 s
-     - 276 s
+     - 192 s
+     - 76 s
+     - 268 s
    * - axi
-     - 198 s
-     - 47 s
-     - 245 s
+     - 221 s
+     - 81 s
+     - 302 s
+
+The build time depends on the load of the machine. A later dmt build took
+250 s.
 
 Not covered
 -----------

@@ -33,7 +33,7 @@
 
   function automatic void memory_write(int k, logic [511:0] data, logic [63:0] be);
     logic [511:0] value = memory_read(k);
-    if (fault == 1 && ++fault_count == 20) return;
+    if (fault == 1 && ++fault_count % 20 == 0) return;
     for (int b = 0; b < 64; b++) if (be[b]) value[8*b+:8] = data[8*b+:8];
     memory[k] = value;
   endfunction
@@ -58,7 +58,7 @@
   function automatic void send_direct(int k, node_id_t tgt, txn_id_t txn, txn_id_t dbid, resp_t resp,
                                       bit separate, longint data_due);
     logic [511:0] value = memory_read(k);
-    if (fault == 2 && ++fault_count == 20) value = initial_line(k);
+    if (fault == 2 && ++fault_count % 20 == 0) value = initial_line(k);
     for (int beat = 0; beat < 2; beat++) begin
       dat_flit_t flit = '0;
       dat_item_t item;

@@ -174,8 +174,8 @@
   int memory_latency_max;
 
   // run state
-  // A planted fault shows that the checks fire: 1 drops a memory write, 2 returns a stale direct read, 3 turns
-  // shared grants unique.
+  // A planted fault shows that the checks fire: 1 drops every 20th memory write, 2 returns the initial line on
+  // every 20th direct read, 3 turns shared grants unique.
   int fault;
   int fault_count;
   longint now;
