@@ -187,7 +187,7 @@ Tests
    * - l2pipe_snoop_after_writeback_release
      - A snoop sent, outside the home's rules, after the CopyBackWrData of a
        WriteBack from UD or SD has been released and before its entry is
-       freed. The buffer answers SnpRespData_I_PD.
+       freed. The buffer answers SnpResp_I.
      - Snoop meeting an outstanding transaction (WriteBackFull in the
        buffer, not yet snooped)
    * - l2pipe_reset_traffic
@@ -245,7 +245,21 @@ a snoop of its line may have been performed ahead of it when the snoop's
 answer is the same either way, a snoop not yet answered may have passed ahead
 of a request of its line that fits only the state after it, and a snoop that
 arrived before its line left for the buffer may have been answered from the
-array when the line still leaves by the same message. The victim way is not predicted: a WriteBackFull or Evict is
+array when the line still leaves by the same message.
+
+A snoop that arrived while its line had a buffer entry may have passed before
+the entry was freed, by an error Comp, an Evict's Comp or the last
+CopyBackWrData beat, so the model keeps the freed entry's answer for it. A
+snoop answered after CompDBIDResp may have passed on either side of the
+CopyBackWrData release. The Resp of the first CopyBackWrData beat decides:
+Resp I makes the oldest snoop not yet answered the one that took the data,
+and UD_PD or SD_PD leaves only SnpResp_I for every later answer.
+
+The cluster receives a response in the cycle it is on the port. A request
+with the same ID transferred in that cycle or later is a new request, and
+one transferred in an earlier cycle finds the slot in use and is dropped.
+The monitor therefore hands the model a cycle's response before its
+request. The victim way is not predicted: a WriteBackFull or Evict is
 checked to leave a set with no invalid way, from a line that is valid and
 not held, and a set may not be left owing a victim at the end. A
 MakeReadUnique sent after a snoop took the copy of its line is accepted as
@@ -365,7 +379,8 @@ Tests
 
 Every run prints a summary line with the model's event counts and the
 testbench's own (resets with traffic live, requests offered in the first
-cycle after reset). A directed test names the counts that show its situation
+cycle after reset, and IDs reused one cycle before, in and one cycle after
+the cycle of their response). A directed test names the counts that show its situation
 and fails when one of them is lower than it needs.
 
 .. list-table::
@@ -464,7 +479,10 @@ and fails when one of them is lower than it needs.
      - miss stream target
    * - l2_snoop_latency
      - Sparse snoops, RXSNP to SnpResp at most 8 cycles, measured only for
-       a snoop that arrives while the model has nothing live.
+       a snoop that arrives while the model has nothing live. After the
+       traffic has drained, SnpOnce goes to up to eight lines held in SC or
+       UC, one at a time, so every seed measures some snoops. The number
+       measured is printed.
      - snoop latency target
    * - l2_flush_full
      - A full array of 1,024 sets, a quarter of it dirty, flushed against a
@@ -506,6 +524,13 @@ and fails when one of them is lower than it needs.
      - Loads and Stores to three lines per set with slow completions. The
        flush starts while a MakeReadUnique is outstanding.
      - Flush (accepted requests drain first)
+   * - l2_id_reuse_at_response
+     - Sixty Load hits on an idle cache, each followed by a Load or Store
+       with the same ID placed one cycle before, in or one cycle after the
+       cycle of the first one's response. The first trial learns the hit
+       latency. The early reuse must be dropped and logged, the others
+       performed.
+     - Cluster port (ID in use), Error table (``L2ErrIdInUse``)
 
 Situations
 ~~~~~~~~~~
@@ -525,7 +550,8 @@ requires to be at least 1, except where a figure is given.
      - snoops_on_fill, at least 5
    * - A snoop crossing a WriteBackFull, also one that was refused
      - l2_load_parks_on_retried_writeback
-     - buffered, snoops_on_retried_buffer
+     - buffered, and snoops_on_retried_buffer, which counts only snoops of
+       a WriteBackFull entry that was refused or resent
    * - MakeReadUnique losing its copy to a racing ReadUnique (SnpUnique)
      - l2_mru_loses_copy_keeps_way
      - lost_copies, lost_to_snp_unique
@@ -553,6 +579,11 @@ requires to be at least 1, except where a figure is given.
    * - An access in the first cycle after reset
      - l2_first_cycle_after_reset, l2_reset_traffic
      - first_cycle_offers, 2 and 3
+   * - An ID reused one cycle before, in and one cycle after the cycle of
+       its response
+     - l2_id_reuse_at_response
+     - reuse_before_response, reuse_at_response, reuse_after_response, 10
+       each
    * - C1: Load and Store to a line whose WriteBackFull is retried
      - l2_load_parks_on_retried_writeback
      - waits_on_retried_buffer
@@ -589,11 +620,16 @@ Status
 
 The model and its C check build with ``gcc -Wall -Wextra -O2`` and the check
 passes. Every test was run on seeds 1 to 5, l2_flush_full on the 1,024-set
-build and the others on the 64-set build. All pass on every seed except
-l2_errors, which the SlotsInRange assertion of ``rhn_l2_cfg`` stops after a
-request with an ID in use, and l2_miss_latency. Both are listed in *Known
-issues* (Failing tests). The figures were the same on every seed except the
-flush.
+build and the others on the 64-set build. All pass on every seed except two,
+which are listed in *Known issues* (Failing tests). l2_errors fails on seeds
+1, 2, 4 and 5 and l2_id_reuse_at_response on every seed, both because the
+cache keeps a request that reuses an ID one cycle before that ID's response
+is on the port. In l2_id_reuse_at_response the reuses in and after the cycle
+of the response were performed correctly before the first early reuse
+stopped the trials. No top-level test has yet shown a snoop answered from a
+freed buffer entry or after a CopyBackWrData release
+(``snoops_on_freed_buffer``, ``snoops_after_release``). Both are covered by
+the model check only.
 
 .. list-table::
    :header-rows: 1
@@ -604,13 +640,13 @@ flush.
      - Measured, seeds 1 to 5
    * - Load hit latency, unloaded
      - at most 8
-     - 8
+     - 7
    * - Load miss to ReadShared, unloaded
      - at most 8
-     - 9, and 8 where the victim did not leave on TXREQ first
+     - 7 or 8, and 7 where the victim did not leave on TXREQ first
    * - Snoop without data to SnpResp, unloaded
      - at most 8
-     - 6
+     - 6, over 10 to 13 snoops
    * - Hits to distinct sets
      - one a cycle
      - 1.000
@@ -625,7 +661,4 @@ flush.
      - 0.195
    * - Flush of a full cache
      - within 40,000 cycles
-     - 38,307 to 38,364
-
-The 64-set build takes about 135 s of CPU and the 1,024-set build about
-130 s. One seed of every test takes about 10 s of CPU.
+     - 38,307 to 38,326

@@ -104,7 +104,7 @@ static void fail(const char *format, ...) {
   va_list args;
   errors++;
   if (errors > 50) return;
-  fprintf(stderr, "L2 MODEL ERROR: ");
+  fprintf(stderr, "L2 MODEL ERROR: cycle %llu ", (unsigned long long)now);
   va_start(args, format);
   vfprintf(stderr, format, args);
   va_end(args);
@@ -668,7 +668,7 @@ static void commit_snoop(snoop_t *snoop, const candidate_t *chosen, const candid
     counts[L2M_EV_SNOOP_FWD_WB]++;
   if (chosen->gone) counts[L2M_EV_SNOOP_WB_FREED]++;
   if (chosen->after_release) counts[L2M_EV_SNOOP_WB_RELEASED]++;
-  if (answer->from_wb && !chosen->gone && line->wb >= 0 &&
+  if (answer->from_wb && !chosen->gone && line->wb >= 0 && wbs[line->wb].writeback &&
       (wbs[line->wb].phase == PH_REFUSED || wbs[line->wb].phase == PH_GRANTED || wbs[line->wb].resent))
     counts[L2M_EV_SNOOP_WB_RETRIED]++;
 

@@ -548,6 +548,8 @@ module rhn_l2_tb;
       first_answer = answer_log[id][0];
       reuse_taken = taken_log[id][1];
       if (latency < 0) latency = int'(first_answer - first_taken);
+      $display("reuse trial %0d: ID %0d taken in cycle %0d, answered in %0d, taken again in %0d", trial, id,
+               first_taken, first_answer, reuse_taken);
       case (reuse_taken - first_answer)
         -1: tb_counts[TbReuseBefore]++;
         0: tb_counts[TbReuseAt]++;
