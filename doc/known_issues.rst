@@ -64,12 +64,22 @@ Failing tests
      - Misses its target, see Sustained throughput on axi.
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
-   * - l2_errors, l2_reset_traffic, l2_first_cycle_after_reset (``make test BLOCK=l2``)
-     - Each stops on an assertion: ``SlotsInRange`` of ``rhn_l2_cfg`` in l2_errors, and the overflow assertion
-       of a transmit credit counter after reset in the two reset tests. The cause is not yet analysed.
-   * - l2_hit_latency, l2_miss_latency (``make test BLOCK=l2``)
-     - The largest unloaded Load hit latency is 11 cycles and the largest Load miss latency to ReadShared 12
-       cycles on seed 1, against 8 for each.
+   * - l2_errors (``make test BLOCK=l2``)
+     - Passes on seeds 1 to 4. On seed 5 a snoop of a line whose WriteBackFull is buffered is answered
+       SnpRespData_I_PD from the buffer, as the specification gives, and an error Comp then frees the entry
+       before the answer leaves. The reference model no longer finds the entry when it checks the answer.
+   * - l2_reset_traffic, l2_first_cycle_after_reset (``make test BLOCK=l2``)
+     - Each stops on the overflow assertion of a transmit credit counter after reset on most seeds. The cause
+       is not yet analysed.
+   * - l2_hit_latency, l2_miss_latency, l2_snoop_latency (``make test BLOCK=l2``)
+     - A Load hit and a Load miss to ReadShared take 7 cycles on an idle cache (pipeline unit chapter,
+       Unloaded latency), against 8. The tests also measure requests and snoops that meet a pass of another
+       line in the same set, which the set interlock holds in P0 until that pass has left P4, and misses that
+       share TXREQ with their own victim's WriteBackFull or Evict. On seeds 1 to 5 the largest hit latency is
+       9, 9 and 12 cycles on seeds 2, 3 and 5, the largest miss latency 12, 10 and 14 on seeds 1, 3 and 4, and
+       the largest snoop latency 9, 10 and 9 on seeds 1, 2 and 5. The snoop test failed on seeds 3 and 4
+       before new requests were offered to P0 from the port register. Every case above 8 cycles in a
+       per-request trace of seed 1 met such a pass or its victim's message.
    * - l2_miss_stream (``make test BLOCK=l2``)
      - 0.190 fills a cycle on seed 1 against 0.192.
    * - l2_hit_under_miss (``make test BLOCK=l2``)
@@ -103,8 +113,8 @@ Missing features and checks
        variant still retires a home read after its data, and its throughput target stays missed.
    * - Cluster cache
      - The eight units of ``rhn_l2_top`` are joined and run under the cache's top-level testbench and C
-       reference model (``make test BLOCK=l2``). The tests listed under Failing tests fail, so the hit and miss
-       latency, miss stream and hit-under-miss targets are missed or not measured, and the flush target at
+       reference model (``make test BLOCK=l2``). The tests listed under Failing tests fail, so the hit, miss and
+       snoop latency, miss stream and hit-under-miss targets are missed or not measured, and the flush target at
        full size is listed there until it has run. The mutants, full-size synthesis and layout of the cache
        have not been run.
    * - Cluster cache unit ports
@@ -177,5 +187,12 @@ Weaknesses
      - The layout covers each unit alone, with 30% of the period outside each of its ports. A path that leaves
        one unit through logic and enters another through logic is held to that budget on both sides, but the
        wires between units and the glue of ``rhn_core`` are not laid out, so no routed figure covers them.
+   * - Cluster cache long paths
+     - Two paths of the cache have not been through synthesis and are the first to check when it runs. A new
+       request offered to P0 from the port register of ``rhn_l2_req`` passes 64 line compares of 42 bits and
+       then the P0 priority and tag bank decode of ``rhn_l2_pipe`` to the tag RAM address, across the two
+       units. The merge write of a partial store runs from the data macro outputs through the 32-bank select
+       and the byte merge back to the write data of every data macro in one cycle. Neither holds an adder. If
+       the first fails, the offer from the port register can be dropped for one cycle of hit and miss latency.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.

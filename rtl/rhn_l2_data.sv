@@ -191,14 +191,50 @@ module rhn_l2_data
   );
 
   // destinations
-  assign result_valid_o = p5_valid_q && p5_dst_q == L2DstResponse;
-  assign result_o = '{id: p5_slot_q, error: p5_error_q, data: p5_line};
+  // The P5 line is registered here, next to the array, and the three outputs
+  // share that register. The receivers take it one cycle after P5, so no path
+  // runs from the macro outputs into another unit.
+  logic out_valid_q;
+  l2_data_dst_e out_dst_q;
+  l2_slot_t out_slot_q;
+  l2_wb_id_t out_wb_q;
+  l2_snoop_slot_t out_snoop_slot_q;
+  logic out_error_q;
+  l2_line_data_t out_line_q;
+  logic p5_deliver;
 
-  assign snoop_data_valid_o = p5_valid_q && p5_dst_q == L2DstSnoop;
-  assign snoop_data_o = '{slot: p5_snoop_slot_q, data: p5_line};
+  assign p5_deliver = p5_valid_q && p5_dst_q != L2DstNone;
 
-  assign victim_valid_o = p5_valid_q && p5_dst_q == L2DstWb;
-  assign victim_o = '{wb: p5_wb_q, data: p5_line};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_dst_q <= L2DstNone;
+    end else begin
+      out_valid_q <= p5_deliver;
+      if (p5_deliver) begin
+        out_dst_q <= p5_dst_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p5_deliver) begin
+      out_slot_q <= p5_slot_q;
+      out_wb_q <= p5_wb_q;
+      out_snoop_slot_q <= p5_snoop_slot_q;
+      out_error_q <= p5_error_q;
+      out_line_q <= p5_line;
+    end
+  end
+
+  assign result_valid_o = out_valid_q && out_dst_q == L2DstResponse;
+  assign result_o = '{id: out_slot_q, error: out_error_q, data: out_line_q};
+
+  assign snoop_data_valid_o = out_valid_q && out_dst_q == L2DstSnoop;
+  assign snoop_data_o = '{slot: out_snoop_slot_q, data: out_line_q};
+
+  assign victim_valid_o = out_valid_q && out_dst_q == L2DstWb;
+  assign victim_o = '{wb: out_wb_q, data: out_line_q};
 
   // checks
   `RHN_ASSERT_INIT(SetsInRange, NumSets >= 64 && NumSets <= L2NumSets && (1 << SetBits) == NumSets)

@@ -416,26 +416,9 @@ module rhn_l2_req
       .rd_data_o(store_rd_data_o)
   );
 
-  // response port
-  logic rsp_valid_q;
-  l2_rsp_t rsp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= result_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (result_valid_i) begin
-      rsp_q <= result_i;
-    end
-  end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_o = rsp_q;
+  // response port, driven from the output register of rhn_l2_data
+  assign rsp_valid_o = result_valid_i;
+  assign rsp_o = result_i;
 
   // live slots
   // A request counts from the port transfer, so a hold that starts in that

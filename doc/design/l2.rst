@@ -139,7 +139,8 @@ The outcome of a pass is one of these:
    * - Outcome
      - Slot
    * - Done
-     - Answered in P5 of this pass. The next slot of the line becomes ready.
+     - Answered one cycle after P5 of this pass. The next slot of the line
+       becomes ready.
    * - Own
      - Owns the MSHR it allocated and is answered by that MSHR's fill pass,
        which reports Done. It never replays.
@@ -240,11 +241,12 @@ each picked by an ``rhn_rr_arbiter``.
    * - ``result_valid_i``
      - in
      - logic
-     - P5 response from ``rhn_l2_data``.
+     - Response from the output register of ``rhn_l2_data``, one cycle
+       after P5. Driven onto ``rsp_valid_o``.
    * - ``result_i``
      - in
      - ``l2_rsp_t``
-     - ID, error and line, registered onto the response port.
+     - ID, error and line, driven onto ``rsp_o``.
    * - ``mshr_freed_valid_i``
      - in
      - logic
@@ -549,11 +551,11 @@ reads or writes both beats of one line in P4. Store data is placed over the
 line under its byte enables. For a fill the source is the fill buffer line,
 with the answered store merged when the MSHR holds one. For a snoop hit on
 the buffer the line comes from ``rhn_l2_wb`` and the array is not accessed.
-An error command still produces a response, with ``error`` set. The P5
-outputs come from the macro outputs through the bank select and the merge,
-not from a register, so every receiver takes them straight into a register
-or a RAM write port: ``rhn_l2_req`` into its response register,
-``rhn_l2_snoop`` and ``rhn_l2_wb`` into their line RAMs.
+An error command still produces a response, with ``error`` set. The line
+read or merged in P5 is registered in the unit, and the three outputs come
+from that register in the cycle after P5. ``rhn_l2_req`` drives it onto the
+response port, and ``rhn_l2_snoop`` and ``rhn_l2_wb`` write it into their
+line RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -586,7 +588,7 @@ or a RAM write port: ``rhn_l2_req`` into its response register,
    * - ``result_valid_o``
      - out
      - logic
-     - P5 cluster response.
+     - Cluster response, one cycle after P5, registered.
    * - ``result_o``
      - out
      - ``l2_rsp_t``
@@ -594,7 +596,7 @@ or a RAM write port: ``rhn_l2_req`` into its response register,
    * - ``snoop_data_valid_o``
      - out
      - logic
-     - P5 line for a snoop slot.
+     - Line for a snoop slot, one cycle after P5, registered.
    * - ``snoop_data_o``
      - out
      - ``l2_snoop_data_t``
@@ -602,7 +604,7 @@ or a RAM write port: ``rhn_l2_req`` into its response register,
    * - ``victim_valid_o``
      - out
      - logic
-     - P5 line for a buffer entry.
+     - Line for a buffer entry, one cycle after P5, registered.
    * - ``victim_o``
      - out
      - ``l2_wb_data_t``

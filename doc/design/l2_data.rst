@@ -3,8 +3,8 @@ rhn_l2_data
 
 ``rhn_l2_data`` holds the line data of the cluster cache. It takes one
 command a cycle from P3 of ``rhn_l2_pipe``, accesses both beats of one line in
-P4, and delivers the line in P5 to the response port, a snoop slot or the
-writeback buffer. It keeps no state about lines or transactions. Which line
+P4, and delivers the line from an output register in the cycle after P5 to
+the response port, a snoop slot or the writeback buffer. It keeps no state about lines or transactions. Which line
 is accessed, and whether it is written, is the pipe's decision, and the set
 interlock of the pipe keeps every other pass off the line until the access is
 complete.
@@ -17,7 +17,8 @@ complete.
      - Contents
    * - ``rhn_l2_data``
      - P4 and P5 command registers, the line sources, the byte merge, the
-       array port shared by P4 and the merge write, the three destinations.
+       array port shared by P4 and the merge write, the output register of
+       the three destinations.
    * - ``rhn_l2_data_array``
      - Banks of ``rhn_ram_1p`` in two beat columns, the bank decode and the
        read select.
@@ -83,10 +84,11 @@ and the buffer's line RAM (``wb_data_i``).
      - No access
      - Zero
 
-The P5 line goes to the destination of the command, and the outputs are valid
-in P5 only. They are driven from the macro outputs through the bank select
-and the byte merge, not from a register, so each receiver registers the line
-or writes it into its own RAM in that cycle.
+The P5 line is taken into one output register at the end of P5, with the
+destination and the identifiers of the command, and the outputs are valid for
+the one cycle after P5. One register serves the three destinations, because a
+cycle delivers at most one line. ``rhn_l2_req`` drives the response port from
+it, which keeps the response at the port one cycle after P5.
 
 .. list-table::
    :header-rows: 1
@@ -130,11 +132,13 @@ Timing
 
 Two paths end at the macro inputs in one cycle. The P4 write line leaves the
 store and fill register-file outputs, passes the 2:1 byte merge and fans out
-to the write data of all 64 macros. The merge write
-leaves the data macro outputs, passes the 32-way AND-OR select, the 2:1 byte
-merge and the same fan-out. Neither path holds a compare or an adder. The P5
-outputs add the receiver's input logic to the second path, which is why every
-receiver takes the line straight into a register or RAM.
+to the write data of all 64 macros. The merge write leaves the data macro
+outputs, passes the 32-way AND-OR select, the 2:1 byte merge and the same
+fan-out. Neither path holds a compare or an adder, and neither has been
+through synthesis yet. The same select and merge end at the output register,
+which is placed beside the array, so no path runs from the macro outputs into
+another unit. The merge write is not registered, because it takes the P4
+slot of the pass right behind the partial store.
 
 Checks
 ------

@@ -137,10 +137,10 @@ to ``rsp_valid_o``, against the specification's bound of eight.
      - Data RAM read of both beats.
    * - *t* + 6
      - P5
-     - Bank select in ``rhn_l2_data``, line into the response register.
+     - Bank select in ``rhn_l2_data``, line into its output register.
    * - *t* + 7
      - port
-     - ``rsp_valid_o``.
+     - ``rsp_valid_o`` from that register, through ``rhn_l2_req``.
 
 A Load miss follows the same path to P3 and takes seven cycles to ReadShared
 on TXREQ, with a credit held. The pipe's share ends in P3 at *t* + 4, which

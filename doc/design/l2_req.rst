@@ -72,7 +72,7 @@ the payload is written at insertion and read only while the slot is live.
    * - Woken
      - Waiting for a replay pass.
    * - Answered
-     - Had Done, waits for its P5 result.
+     - Had Done, waits for its response.
 
 Store data and byte enables are kept in an ``rhn_ram_1r1w`` of 64 rows of
 576 bits (``l2_store_data_t``), written at insertion of a Store and read by
@@ -158,18 +158,21 @@ Every park is a chain head, so replays keep the per-line order.
 Response port
 -------------
 
-``result_valid_i`` and ``result_i`` are registered onto ``rsp_valid_o`` and
-``rsp_o``, one response a cycle, and the slot goes back to Free in the same
-cycle. The cluster sees the response one cycle after the slot is freed, so a
-cluster that reuses an ID only after its response never meets it in use.
-``slots_live_o`` counts requests from the port transfer until the result,
-less a request dropped for an ID in use, also in its drop cycle, so a hold that starts in the cycle of a transfer still
+``result_valid_i`` and ``result_i`` come from the output register of
+``rhn_l2_data`` and are driven onto ``rsp_valid_o`` and ``rsp_o`` without
+logic, one response a cycle. The slot goes back to Free at the end of the
+cycle in which its response is on the port. A request that reuses the ID is
+transferred in that cycle at the earliest and checked a cycle later, so it
+never meets the slot in use. ``slots_live_o`` counts requests from the port
+transfer until the response, less a request dropped for an ID in use, also
+in its drop cycle, so a hold that starts in the cycle of a transfer still
 sees the request.
 
 Timing
 ------
 
-Every output other than ``new_valid_o`` and ``new_o`` comes from a register.
+Every output other than ``new_valid_o`` and ``new_o`` comes from a register,
+the response port from that of ``rhn_l2_data``.
 Those two come from the ``new`` register or, for an offer from the port
 register, from the 64 line compares of 42 bits and the ID-in-use check. That
 path continues in the pipe through the P0 priority and the tag bank decode to
