@@ -142,14 +142,14 @@ to ``rsp_valid_o``, against the specification's bound of eight.
      - port
      - ``rsp_valid_o`` from that register, through ``rhn_l2_req``.
 
-A Load miss follows the same path to P3 and takes seven cycles to ReadShared
-on TXREQ, with a credit held. The pipe's share ends in P3 at *t* + 4, which
-leaves four cycles of the bound of eight to ``rhn_l2_mshr`` and
-``rhn_l2_link``. They take three.
+A Load miss follows the same path to P3. The pipe's share of the bound of
+eight cycles to ReadShared on TXREQ ends there, at *t* + 4, and the rest of the
+budget belongs to ``rhn_l2_mshr`` and ``rhn_l2_link``, which give their own
+timing in their chapters.
 
-.. list-table:: Load miss
+.. list-table:: Load miss budget
    :header-rows: 1
-   :widths: 12 16 72
+   :widths: 18 22 60
 
    * - Cycle
      - Unit
@@ -160,21 +160,16 @@ leaves four cycles of the bound of eight to ``rhn_l2_mshr`` and
    * - *t* + 4
      - P3
      - Own, victim way to R, ``mshr_alloc_valid_o``.
-   * - *t* + 5
-     - ``rhn_l2_mshr``
-     - Entry queued and picked into its TXREQ register.
-   * - *t* + 6
-     - ``rhn_l2_link``
-     - Flit taken under a held credit into the port register.
-   * - *t* + 7
-     - port
-     - ``txreq_valid_o`` with ReadShared.
+   * - *t* + 5 to *t* + 8
+     - ``rhn_l2_mshr``, ``rhn_l2_link``
+     - Request issued and registered onto TXREQ under a held credit, in at
+       most four cycles.
 
 These figures need an idle pipe. A pass of another line in the same set holds
 a request in P0 until that pass has left P4, which adds up to four cycles, and
 a higher source granted in the same cycle adds one. A miss with a valid
-victim also sends WriteBackFull or Evict on TXREQ, and the link, which
-alternates between the MSHRs and the buffer, may send that first.
+victim also sends WriteBackFull or Evict on TXREQ, in an order that
+``rhn_l2_link`` chooses.
 
 Arbitration
 -----------
