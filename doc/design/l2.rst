@@ -94,8 +94,9 @@ the data carries agrees with every snoop answered from the entry.
      - Data RAM read or write of both beats. Store, fill or buffer data
        arrive.
    * - P5
-     - Merge, data to the response port, a snoop slot or the buffer. The
-       merged line of a partial store is written.
+     - Merge, line registered for the response port, a snoop slot or the
+       buffer, which take it in the next cycle. The merged line of a partial
+       store is written.
 
 The tag RAM has four banks by set bits [1:0], each a one-port
 ``rhn_ram_1p`` of ``NumSets`` / 4 rows of eight ways of tag and state. A tag
