@@ -413,7 +413,10 @@ before a register, and no search loops over a RAM.
    * - P0
      - Five 10-bit set compares and one bank compare per source from
        registers, priority over six sources, the set multiplexer and the
-       bank decode to the tag RAM address and enable.
+       bank decode to the tag RAM address and enable. The valid of the new
+       source comes through the line compares of ``rhn_l2_req`` when it
+       offers a request from its port register, which makes this the longest
+       path of the stage.
    * - P1
      - Macro clock-to-output and the 4:1 bank multiplexer into the P2
        register.
