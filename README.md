@@ -214,8 +214,7 @@ written, and two rumur models check its message protocol against the home and it
 Its eight units (`rhn_l2_req`, `rhn_l2_pipe`, `rhn_l2_data`, `rhn_l2_mshr`, `rhn_l2_wb`, `rhn_l2_snoop`,
 `rhn_l2_link`, `rhn_l2_cfg`) are written and each passes `make lint` and `make elab` alone. The pipeline has a
 unit testbench of its own with a reference model written from the specification (`make unit UNIT=l2_pipe`,
-part of `make test`): 19 of its 21 tests pass at 64 and 1,024 sets, and the two that fail are listed in
-doc/known_issues.rst. The units are joined in `rhn_l2_top`, which runs under a top-level testbench with a
+part of `make test`): its 21 tests pass at 64 and 1,024 sets on seeds 1 to 3. The units are joined in `rhn_l2_top`, which runs under a top-level testbench with a
 behavioural home and a C reference model written from the specification (`make test BLOCK=l2`, also part of
 `make test`). The tests that fail, and the targets they miss, are listed in doc/known_issues.rst.
 
