@@ -208,7 +208,7 @@ module rhn_l2_data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      out_dst_q <= L2DstNone;
+      out_dst_q   <= L2DstNone;
     end else begin
       out_valid_q <= p5_deliver;
       if (p5_deliver) begin

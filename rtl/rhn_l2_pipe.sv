@@ -344,7 +344,18 @@ module rhn_l2_pipe
   end
 
   // P3 decision
+  // A buffer entry matched in P1 and freed since no longer holds the line,
+  // and its row may already belong to a new entry, so a snoop finds the line
+  // absent. A request keeps the match and replays instead.
   l2_action_t action;
+  l2_lookup_t p3_lookup;
+
+  always_comb begin
+    p3_lookup = p3_q.lookup;
+    if (p3_q.pass.kind == L2PassSnoop && p3_wb_gone) begin
+      p3_lookup.wb_hit = 1'b0;
+    end
+  end
 
   rhn_l2_pipe_decide #(
       .NumSets(NumSets)
@@ -353,7 +364,7 @@ module rhn_l2_pipe
       .rst_ni              (rst_ni),
       .valid_i             (p3_valid_q),
       .pass_i              (p3_q.pass),
-      .lookup_i            (p3_q.lookup),
+      .lookup_i            (p3_lookup),
       .set_data_i          (p3_data_q),
       .mshr_gone_i         (p3_mshr_gone),
       .wb_gone_i           (p3_wb_gone),

@@ -167,8 +167,8 @@ module rhn_l2_req
   // With the new register empty it is offered to P0 from the port register
   // in the cycle of its insertion, and kept in the register if not taken, so
   // the offer stays stable.
-  assign bypass   = insert && !linked && new_load && !ready_any;
-  assign direct   = insert && !linked && !ready_any && !new_valid_q;
+  assign bypass = insert && !linked && new_load && !ready_any;
+  assign direct = insert && !linked && !ready_any && !new_valid_q;
   assign direct_taken = direct && new_ready_i;
 
   rhn_rr_arbiter #(
@@ -466,6 +466,7 @@ module rhn_l2_req
 
   // checks
   l2_slot_mask_t live_mask;
+  live_count_t live_slots;
   slot_state_e outcome_slot_state;
   logic outcome_expected;
 
@@ -478,6 +479,8 @@ module rhn_l2_req
       live_mask[i] = state_q[i] != SlotFree;
     end
   end
+
+  assign live_slots = live_count_t'($countones(live_mask));
 
   `RHN_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
   `RHN_ASSERT_KNOWN(OutcomeValidKnown, outcome_valid_i)
@@ -493,10 +496,11 @@ module rhn_l2_req
   `RHN_ASSERT(StoreReadLive, store_rd_valid_i |-> state_q[store_rd_slot_i] != SlotFree)
   `RHN_ASSERT(TailLive, (tail_q & ~live_mask) == '0)
   `RHN_ASSERT(NextLive, (next_valid_q & ~live_mask) == '0)
-  `RHN_ASSERT(LiveCount, slots_live_o == live_count_t'($countones(live_mask)) + live_count_t'(insert))
+  `RHN_ASSERT(LiveCount, slots_live_o == live_slots + live_count_t'(insert))
   `RHN_ASSERT(PassesDistinct, new_valid_o && replay_valid_o |-> new_o.slot != replay_o.slot)
   `RHN_ASSERT(NewIsPass, new_valid_q |-> state_q[new_q.slot] == SlotPass)
-  `RHN_ASSERT(DirectIsInserted, direct |-> state_q[in_q.id] == SlotFree && state_d[in_q.id] == SlotPass)
+  `RHN_ASSERT(DirectIsInserted,
+              direct |-> state_q[in_q.id] == SlotFree && state_d[in_q.id] == SlotPass)
   `RHN_ASSERT(ReplayIsPass, replay_valid_o |-> state_q[replay_o.slot] == SlotPass)
   `RHN_ASSERT(SuccessorWaits, done_has_next |-> state_q[done_next] == SlotWait)
 

@@ -342,6 +342,11 @@ allocated again. ``wb_match_i.snooped`` is used as well. Because the unit
 keeps its own record of its P3 outputs, a snoop whose compare came before a
 release or before an earlier snoop's mark still answers SnpResp_I.
 
+A snoop whose buffer entry is reported freed in its P2 or P3 cycle treats
+the line as absent and answers SnpResp_I. ``rhn_l2_wb`` reports a free in the
+first cycle the entry is free, so such an entry no longer holds the line and
+may already have been allocated again by an earlier pass.
+
 The unit marks every MSHR allocated for a MakeReadUnique. Only such an MSHR
 turns an invalidated way into R. A CleanShared also holds its way against
 victims, but a snoop that invalidates the line writes I.
