@@ -65,25 +65,17 @@ Failing tests
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
    * - l2_errors (``make test BLOCK=l2``)
-     - Passes on seeds 1 to 4. On seed 5 a snoop of a line whose WriteBackFull is buffered is answered
-       SnpRespData_I_PD from the buffer, as the specification gives, and an error Comp then frees the entry
-       before the answer leaves. The reference model no longer finds the entry when it checks the answer.
-   * - l2_reset_traffic, l2_first_cycle_after_reset (``make test BLOCK=l2``)
-     - Each stops on the overflow assertion of a transmit credit counter after reset on most seeds. The cause
-       is not yet analysed.
-   * - l2_hit_latency, l2_miss_latency, l2_snoop_latency (``make test BLOCK=l2``)
-     - A Load hit and a Load miss to ReadShared take 7 cycles on an idle cache (pipeline unit chapter,
-       Unloaded latency), against 8. The tests also measure requests and snoops that meet a pass of another
-       line in the same set, which the set interlock holds in P0 until that pass has left P4, and misses that
-       share TXREQ with their own victim's WriteBackFull or Evict. On seeds 1 to 5 the largest hit latency is
-       9, 9 and 12 cycles on seeds 2, 3 and 5, the largest miss latency 12, 10 and 14 on seeds 1, 3 and 4, and
-       the largest snoop latency 9, 10 and 9 on seeds 1, 2 and 5. The snoop test failed on seeds 3 and 4
-       before new requests were offered to P0 from the port register. Every case above 8 cycles in a
-       per-request trace of seed 1 met such a pass or its victim's message.
-   * - l2_miss_stream (``make test BLOCK=l2``)
-     - 0.190 fills a cycle on seed 1 against 0.192.
-   * - l2_hit_under_miss (``make test BLOCK=l2``)
-     - The measurement of hits while 32 misses are outstanding is not written, so the test fails.
+     - Passes on seeds 1, 2, 4 and 5. On seed 3 a snoop of a line whose WriteBackFull is buffered is
+       answered SnpRespData_I_PD from the buffer, as the specification gives, and an error Comp frees the
+       entry four cycles later, before the answer leaves. The reference model no longer finds the entry when
+       it checks the answer.
+   * - l2_grant_before_retry_ack (``make test BLOCK=l2``)
+     - Passes on seeds 1, 2, 3 and 5. On seed 4 a snoop invalidates a way, the next miss of the set takes that
+       way without a victim, and a later miss of the set takes a valid victim. The reference model reports that victim as taken while
+       the set had an invalid way, so it appears to keep counting the way that the first miss took.
+   * - l2_snoop_latency (``make test BLOCK=l2``)
+     - Passes on seeds 2 to 5 with 6 cycles at most. On seed 1 every snoop meets a live transaction or is
+       answered with data, so the test measures nothing and fails.
 
 Missing features and checks
 ---------------------------
@@ -113,9 +105,10 @@ Missing features and checks
        variant still retires a home read after its data, and its throughput target stays missed.
    * - Cluster cache
      - The eight units of ``rhn_l2_top`` are joined and run under the cache's top-level testbench and C
-       reference model (``make test BLOCK=l2``). The tests listed under Failing tests fail, so the hit, miss and
-       snoop latency, miss stream and hit-under-miss targets are missed or not measured, and the flush target at
-       full size is listed there until it has run. The mutants, full-size synthesis and layout of the cache
+       reference model (``make test BLOCK=l2``). On seeds 1 to 5 an unloaded Load hit takes 7 cycles and a Load
+       miss 7 or 8 cycles to ReadShared, against 8 each, and the miss stream reaches 0.195 fills a cycle. The
+       snoop latency target is met on seeds 2 to 5 and not measured on seed 1 (see Failing tests). The flush of
+       the full array takes 38,326 cycles on seed 1. The mutants, full-size synthesis and layout of the cache
        have not been run.
    * - Cluster cache unit ports
      - Apart from the pipeline's unit testbench and the top-level tests, each unit was simulated only by its
