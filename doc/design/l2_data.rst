@@ -4,10 +4,10 @@ rhn_l2_data
 ``rhn_l2_data`` holds the line data of the cluster cache. It takes one
 command a cycle from P3 of ``rhn_l2_pipe``, accesses both beats of one line in
 P4, and delivers the line from an output register in the cycle after P5 to
-the response port, a snoop slot or the writeback buffer. It keeps no state about lines or transactions. Which line
-is accessed, and whether it is written, is the pipe's decision, and the set
-interlock of the pipe keeps every other pass off the line until the access is
-complete.
+the response port, a snoop slot or the writeback buffer. It keeps no state
+about lines or transactions. Which line is accessed, and whether it is
+written, is the pipe's decision, and the set interlock of the pipe keeps
+every other pass off the line until the access is complete.
 
 .. list-table::
    :header-rows: 1
