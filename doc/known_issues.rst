@@ -64,16 +64,18 @@ Failing tests
      - Misses its target, see Sustained throughput on axi.
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
-   * - l2_errors, l2_reset_traffic, l2_first_cycle_after_reset (``make test BLOCK=l2``)
-     - Each stops on an assertion: ``SlotsInRange`` of ``rhn_l2_cfg`` in l2_errors, and the overflow assertion
-       of a transmit credit counter after reset in the two reset tests. The cause is not yet analysed.
-   * - l2_hit_latency, l2_miss_latency (``make test BLOCK=l2``)
-     - The largest unloaded Load hit latency is 11 cycles and the largest Load miss latency to ReadShared 12
-       cycles on seed 1, against 8 for each.
-   * - l2_miss_stream (``make test BLOCK=l2``)
-     - 0.190 fills a cycle on seed 1 against 0.192.
-   * - l2_hit_under_miss (``make test BLOCK=l2``)
-     - The measurement of hits while 32 misses are outstanding is not written, so the test fails.
+   * - l2_errors (``make test BLOCK=l2``)
+     - Passes on seeds 1, 2, 4 and 5. On seed 3 a snoop of a line whose WriteBackFull is buffered is
+       answered SnpRespData_I_PD from the buffer, as the specification gives, and an error Comp frees the
+       entry four cycles later, before the answer leaves. The reference model no longer finds the entry when
+       it checks the answer.
+   * - l2_grant_before_retry_ack (``make test BLOCK=l2``)
+     - Passes on seeds 1, 2, 3 and 5. On seed 4 a snoop invalidates a way, the next miss of the set takes that
+       way without a victim, and a later miss of the set takes a valid victim. The reference model reports that victim as taken while
+       the set had an invalid way, so it appears to keep counting the way that the first miss took.
+   * - l2_snoop_latency (``make test BLOCK=l2``)
+     - Passes on seeds 2 to 5 with 6 cycles at most. On seed 1 every snoop meets a live transaction or is
+       answered with data, so the test measures nothing and fails.
 
 Missing features and checks
 ---------------------------
@@ -103,9 +105,10 @@ Missing features and checks
        variant still retires a home read after its data, and its throughput target stays missed.
    * - Cluster cache
      - The eight units of ``rhn_l2_top`` are joined and run under the cache's top-level testbench and C
-       reference model (``make test BLOCK=l2``). The tests listed under Failing tests fail, so the hit and miss
-       latency, miss stream and hit-under-miss targets are missed or not measured, and the flush target at
-       full size is listed there until it has run. The mutants, full-size synthesis and layout of the cache
+       reference model (``make test BLOCK=l2``). On seeds 1 to 5 an unloaded Load hit takes 7 cycles and a Load
+       miss 7 or 8 cycles to ReadShared, against 8 each, and the miss stream reaches 0.195 fills a cycle. The
+       snoop latency target is met on seeds 2 to 5 and not measured on seed 1 (see Failing tests). The flush of
+       the full array takes 38,326 cycles on seed 1. The mutants, full-size synthesis and layout of the cache
        have not been run.
    * - Cluster cache unit ports
      - Apart from the pipeline's unit testbench and the top-level tests, each unit was simulated only by its
@@ -177,5 +180,12 @@ Weaknesses
      - The layout covers each unit alone, with 30% of the period outside each of its ports. A path that leaves
        one unit through logic and enters another through logic is held to that budget on both sides, but the
        wires between units and the glue of ``rhn_core`` are not laid out, so no routed figure covers them.
+   * - Cluster cache long paths
+     - Two paths of the cache have not been through synthesis and are the first to check when it runs. A new
+       request offered to P0 from the port register of ``rhn_l2_req`` passes 64 line compares of 42 bits and
+       then the P0 priority and tag bank decode of ``rhn_l2_pipe`` to the tag RAM address, across the two
+       units. The merge write of a partial store runs from the data macro outputs through the 32-bank select
+       and the byte merge back to the write data of every data macro in one cycle. Neither holds an adder. If
+       the first fails, the offer from the port register can be dropped for one cycle of hit and miss latency.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.

@@ -137,19 +137,19 @@ to ``rsp_valid_o``, against the specification's bound of eight.
      - Data RAM read of both beats.
    * - *t* + 6
      - P5
-     - Bank select in ``rhn_l2_data``, line into the response register.
+     - Bank select in ``rhn_l2_data``, line into its output register.
    * - *t* + 7
      - port
-     - ``rsp_valid_o``.
+     - ``rsp_valid_o`` from that register, through ``rhn_l2_req``.
 
-A Load miss follows the same path to P3 and takes seven cycles to ReadShared
-on TXREQ, with a credit held. The pipe's share ends in P3 at *t* + 4, which
-leaves four cycles of the bound of eight to ``rhn_l2_mshr`` and
-``rhn_l2_link``. They take three.
+A Load miss follows the same path to P3. The pipe's share of the bound of
+eight cycles to ReadShared on TXREQ ends there, at *t* + 4, and the rest of the
+budget belongs to ``rhn_l2_mshr`` and ``rhn_l2_link``, which give their own
+timing in their chapters.
 
-.. list-table:: Load miss
+.. list-table:: Load miss budget
    :header-rows: 1
-   :widths: 12 16 72
+   :widths: 18 22 60
 
    * - Cycle
      - Unit
@@ -160,21 +160,16 @@ leaves four cycles of the bound of eight to ``rhn_l2_mshr`` and
    * - *t* + 4
      - P3
      - Own, victim way to R, ``mshr_alloc_valid_o``.
-   * - *t* + 5
-     - ``rhn_l2_mshr``
-     - Entry queued and picked into its TXREQ register.
-   * - *t* + 6
-     - ``rhn_l2_link``
-     - Flit taken under a held credit into the port register.
-   * - *t* + 7
-     - port
-     - ``txreq_valid_o`` with ReadShared.
+   * - *t* + 5 to *t* + 8
+     - ``rhn_l2_mshr``, ``rhn_l2_link``
+     - Request issued and registered onto TXREQ under a held credit, in at
+       most four cycles.
 
 These figures need an idle pipe. A pass of another line in the same set holds
 a request in P0 until that pass has left P4, which adds up to four cycles, and
 a higher source granted in the same cycle adds one. A miss with a valid
-victim also sends WriteBackFull or Evict on TXREQ, and the link, which
-alternates between the MSHRs and the buffer, may send that first.
+victim also sends WriteBackFull or Evict on TXREQ, in an order that
+``rhn_l2_link`` chooses.
 
 Arbitration
 -----------
@@ -347,6 +342,11 @@ allocated again. ``wb_match_i.snooped`` is used as well. Because the unit
 keeps its own record of its P3 outputs, a snoop whose compare came before a
 release or before an earlier snoop's mark still answers SnpResp_I.
 
+A snoop whose buffer entry is reported freed in its P2 or P3 cycle treats
+the line as absent and answers SnpResp_I. ``rhn_l2_wb`` reports a free in the
+first cycle the entry is free, so such an entry no longer holds the line and
+may already have been allocated again by an earlier pass.
+
 The unit marks every MSHR allocated for a MakeReadUnique. Only such an MSHR
 turns an invalidated way into R. A CleanShared also holds its way against
 victims, but a snoop that invalidates the line writes I.
@@ -418,7 +418,10 @@ before a register, and no search loops over a RAM.
    * - P0
      - Five 10-bit set compares and one bank compare per source from
        registers, priority over six sources, the set multiplexer and the
-       bank decode to the tag RAM address and enable.
+       bank decode to the tag RAM address and enable. The valid of the new
+       source comes through the line compares of ``rhn_l2_req`` when it
+       offers a request from its port register, which makes this the longest
+       path of the stage.
    * - P1
      - Macro clock-to-output and the 4:1 bank multiplexer into the P2
        register.
