@@ -513,8 +513,8 @@ typedef struct {
   answer_t answer;
 } candidate_t;
 
-static int pending_miss_in_set(int set, const line_t *except) {
-  int i;
+static int pending_misses_in_set(int set, const line_t *except) {
+  int i, count = 0;
   for (i = 0; i < L2M_SLOTS; i++) {
     const line_t *line;
     if (!slots[i].live || slots[i].performed || set_of(slots[i].line) != set) continue;
@@ -522,10 +522,12 @@ static int pending_miss_in_set(int set, const line_t *except) {
     if (!line || line == except || line->head != i) continue;
     if (line->mshr < 0 && line->wb < 0 && !line->victim_pending && line->state == L2M_I &&
         (slots[i].op == L2M_LOAD || slots[i].op == L2M_STORE))
-      return 1;
+      count++;
   }
-  return 0;
+  return count;
 }
+
+static int pending_miss_in_set(int set, const line_t *except) { return pending_misses_in_set(set, except) > 0; }
 
 /* a maintenance request writes back or evicts its own line first */
 static int maintenance_leaves(const line_t *line, const slot_t *slot) {
@@ -1035,7 +1037,11 @@ static void txreq_wb(const l2m_req_t *req) {
         fail("flush walk began with %d requests and %d MSHRs live", l2m_slots_live(), l2m_mshrs_live());
       walk_started = 1;
     } else if (!maintenance) {
-      if (set_used[set] < L2M_WAYS) fail("victim line %llx taken while its set has an invalid way", (unsigned long long)req->line);
+      /* a victim that went ahead of its miss left its way in R, so that way is not free */
+      if (set_used[set] + set_ahead[set] < L2M_WAYS)
+        fail("victim line %llx taken while its set has an invalid way", (unsigned long long)req->line);
+      else if (pending_misses_in_set(set, line) <= set_ahead[set])
+        fail("victim line %llx taken with no miss of its set waiting", (unsigned long long)req->line);
       else set_ahead[set]++;
       counts[L2M_EV_VICTIM]++;
     }

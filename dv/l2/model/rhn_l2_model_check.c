@@ -295,8 +295,8 @@ static void check_request_table(void) {
   fill_line(memory, 10);
   expect(snoop(0x3000, L2M_SNP_SHARED, 0, L2M_RESP_I, 0, 0, memory), "snoop of a victim answered from the buffer");
   send_req(64, L2M_REQ_EVICT, 0x3000, 1, 0);
-  send_req(65, L2M_REQ_WRITE_BACK_FULL, 0x3000 + 5 * 64, 1, 0);
   l2m_request(11, L2M_LOAD, 0x3000 + 9 * 64, 0, NULL);
+  send_req(65, L2M_REQ_WRITE_BACK_FULL, 0x3000 + 5 * 64, 1, 0);
   send_req(11, L2M_REQ_READ_SHARED, 0x3000 + 9 * 64, 1, 0);
   expect(snoop(0x3000 + 5 * 64, L2M_SNP_SHARED, 1, L2M_RESP_I_PD, 0, 0, store), "snoop of a buffered WriteBackFull");
   expect(snoop(0x3000 + 5 * 64, L2M_SNP_UNIQUE, 0, L2M_RESP_I, 0, 0, store), "second snoop of a buffered WriteBackFull");
@@ -511,7 +511,7 @@ static void copy_back(uint64_t line, int dbid, int resp, int beat, const uint8_t
 static void check_buffer_crossings(void) {
   uint8_t store[64], other[64];
   uint64_t line = 0x6000;
-  int txn, before;
+  int txn, before, i;
 
   /* a snoop that passed while the entry was live, answered after an error Comp freed it */
   buffered_writeback(line, store);
@@ -596,6 +596,28 @@ static void check_buffer_crossings(void) {
   send_req(64, L2M_REQ_WRITE_BACK_FULL, line, 1, 0);
   expect(snoop(line, L2M_SNP_SHARED, 1, L2M_RESP_I_PD, 0, 0, store) && l2m_errors() == 0,
          "snoop of a new WriteBack in a buffer entry that was released before");
+
+  /* two victims of a full set leave before the ReadShared of either miss */
+  init();
+  for (i = 0; i < L2M_WAYS; i++) {
+    fill_line(other, i);
+    miss(i, L2M_LOAD, (uint64_t)(i + 1) * 64, i, L2M_RESP_SC, other, 0, NULL);
+  }
+  l2m_request(20, L2M_LOAD, 9 * 64, 0, NULL);
+  l2m_request(21, L2M_LOAD, 10 * 64, 0, NULL);
+  send_req(64, L2M_REQ_EVICT, 64, 1, 0);
+  send_req(65, L2M_REQ_EVICT, 2 * 64, 1, 0);
+  send_req(8, L2M_REQ_READ_SHARED, 9 * 64, 1, 0);
+  send_req(9, L2M_REQ_READ_SHARED, 10 * 64, 1, 0);
+  expect(l2m_errors() == 0, "two victims ahead of their misses");
+  init();
+  for (i = 0; i < L2M_WAYS; i++) {
+    fill_line(other, i);
+    miss(i, L2M_LOAD, (uint64_t)(i + 1) * 64, i, L2M_RESP_SC, other, 0, NULL);
+  }
+  send_req(64, L2M_REQ_EVICT, 64, 1, 0);
+  send_req(65, L2M_REQ_EVICT, 2 * 64, 1, 0);
+  expect(l2m_errors() > 0, "victims with no miss of their set waiting caught");
 }
 
 int main(void) {
