@@ -76,13 +76,13 @@ module rhn_l2_link
 );
 
   localparam int unsigned SnoopRunMax = 4;
-  localparam int unsigned ReqSourceMshr = 0;
-  localparam int unsigned ReqSourceWb = 1;
-  localparam int unsigned NumReqSources = 2;
+  localparam int unsigned ReqRunMax = 4;
 
   // port registers
+  // The link state is registered with the credits, as both ends saw it at the port. A credit or
+  // flit that came while link_up_o was still low, in the last cycle of reset, is then discarded.
   logic link_up_out_q;
-  logic link_up_in_q;
+  logic link_up_q;
   logic txreq_crd_q;
   logic txrsp_crd_q;
   logic txdat_crd_q;
@@ -91,13 +91,13 @@ module rhn_l2_link
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_up_out_q <= 1'b0;
-      link_up_in_q  <= 1'b0;
+      link_up_q     <= 1'b0;
       txreq_crd_q   <= 1'b0;
       txrsp_crd_q   <= 1'b0;
       txdat_crd_q   <= 1'b0;
     end else begin
       link_up_out_q <= 1'b1;
-      link_up_in_q  <= link_up_i;
+      link_up_q     <= link_up_out_q && link_up_i;
       txreq_crd_q   <= txreq_crd_i;
       txrsp_crd_q   <= txrsp_crd_i;
       txdat_crd_q   <= txdat_crd_i;
@@ -105,14 +105,19 @@ module rhn_l2_link
   end
 
   assign link_up_o = link_up_out_q;
-  assign link_up = link_up_out_q && link_up_in_q;
+  assign link_up = link_up_q;
   assign link_active_o = link_up;
 
   // receive buffers
+  logic rsp_arrive;
+  logic dat_arrive;
   logic rsp_in_valid;
   rsp_flit_t rsp_in_flit;
   logic dat_in_valid;
   dat_flit_t dat_in_flit;
+
+  assign rsp_arrive = rxrsp_valid_i && link_up;
+  assign dat_arrive = rxdat_valid_i && link_up;
 
   rhn_credit_rx #(
       .T    (snp_flit_t),
@@ -166,10 +171,14 @@ module rhn_l2_link
   rhn_l2_link_route u_route (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .rsp_valid_i     (rsp_in_valid),
-      .rsp_i           (rsp_in_flit),
-      .dat_valid_i     (dat_in_valid),
-      .dat_i           (dat_in_flit),
+      .rsp_valid_i     (rsp_arrive),
+      .rsp_i           (rxrsp_flit_i),
+      .dat_valid_i     (dat_arrive),
+      .dat_i           (rxdat_flit_i),
+      .rsp_head_valid_i(rsp_in_valid),
+      .rsp_head_i      (rsp_in_flit),
+      .dat_head_valid_i(dat_in_valid),
+      .dat_head_i      (dat_in_flit),
       .mshr_rsp_valid_o(mshr_rsp_valid_o),
       .mshr_rsp_o      (mshr_rsp_o),
       .wb_rsp_valid_o  (wb_rsp_valid_o),
@@ -182,35 +191,27 @@ module rhn_l2_link
       .err_o           (err_o)
   );
 
-  // TXREQ, sources alternate
-  logic [NumReqSources-1:0] req_request;
-  logic [NumReqSources-1:0] req_grant;
+  // TXREQ, MSHR requests ahead of buffer requests
   logic req_valid;
   logic req_ready;
-  logic req_send;
   req_flit_t req_flit;
 
-  assign req_request[ReqSourceMshr] = mshr_txreq_valid_i;
-  assign req_request[ReqSourceWb] = wb_txreq_valid_i;
-  assign req_send = req_valid && req_ready;
-
-  rhn_rr_arbiter #(
-      .N(NumReqSources)
+  rhn_l2_link_arb #(
+      .T     (req_flit_t),
+      .MaxRun(ReqRunMax)
   ) u_txreq_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (req_request),
-      .advance_i  (req_send),
-      .grant_o    (req_grant),
-      // verilator lint_off PINCONNECTEMPTY
-      .grant_idx_o(),
-      // verilator lint_on PINCONNECTEMPTY
-      .valid_o    (req_valid)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .first_valid_i (mshr_txreq_valid_i),
+      .first_i       (mshr_txreq_i),
+      .first_ready_o (mshr_txreq_ready_o),
+      .second_valid_i(wb_txreq_valid_i),
+      .second_i      (wb_txreq_i),
+      .second_ready_o(wb_txreq_ready_o),
+      .valid_o       (req_valid),
+      .flit_o        (req_flit),
+      .ready_i       (req_ready)
   );
-
-  assign req_flit = req_grant[ReqSourceWb] ? wb_txreq_i : mshr_txreq_i;
-  assign mshr_txreq_ready_o = req_ready && req_grant[ReqSourceMshr];
-  assign wb_txreq_ready_o = req_ready && req_grant[ReqSourceWb];
 
   rhn_credit_tx #(
       .T         (req_flit_t),
@@ -313,7 +314,10 @@ module rhn_l2_link
       NoReadyLinkDown,
       !link_up |-> !mshr_txreq_ready_o && !wb_txreq_ready_o && !snoop_txrsp_ready_o && !mshr_txrsp_ready_o && !snoop_txdat_ready_o && !wb_txdat_ready_o)
   `RHN_ASSERT(SnoopCreditEnabled, rxsnp_crd_o |-> $past(rxsnp_enable_i))
+  `RHN_ASSERT(RxSnpHeadHeld, rxsnp_valid_o && !rxsnp_ready_i && link_up
+                             |=> rxsnp_valid_o && $stable(rxsnp_o))
   `RHN_COVER(ReqBothWaiting, mshr_txreq_valid_i && wb_txreq_valid_i && req_ready)
+  `RHN_COVER(CreditInLastResetCycle, link_up_o && !$past(link_up_o) && $past(txreq_crd_i))
 
 `ifdef RHN_ASSERTIONS_ON
   // link credits seen at the ports: a flit leaves only against a credit received

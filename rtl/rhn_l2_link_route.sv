@@ -10,11 +10,17 @@ module rhn_l2_link_route
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // receive buffer heads, popped every cycle
+    // flits entering the receive buffers
     input logic      rsp_valid_i,
     input rsp_flit_t rsp_i,
     input logic      dat_valid_i,
     input dat_flit_t dat_i,
+
+    // receive buffer heads, popped every cycle
+    input logic      rsp_head_valid_i,
+    input rsp_flit_t rsp_head_i,
+    input logic      dat_head_valid_i,
+    input dat_flit_t dat_head_i,
 
     // routed flits
     output logic      mshr_rsp_valid_o,
@@ -93,13 +99,14 @@ module rhn_l2_link_route
     end
   end
 
-  // routed flit registers
+  // routed valids
+  // The buffers are popped in every cycle, so the head is the flit that entered in the cycle
+  // before. Its route is decoded on the way in and registered, and the flit itself is taken
+  // from the head.
   logic mshr_rsp_valid_q;
   logic wb_rsp_valid_q;
   logic retry_valid_q;
   logic mshr_dat_valid_q;
-  rsp_flit_t rsp_q;
-  dat_flit_t dat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,26 +122,14 @@ module rhn_l2_link_route
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rsp_valid_i) begin
-      rsp_q <= rsp_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dat_valid_i && dat_route == L2RouteMshr) begin
-      dat_q <= dat_i;
-    end
-  end
-
   assign mshr_rsp_valid_o = mshr_rsp_valid_q;
-  assign mshr_rsp_o = rsp_q;
+  assign mshr_rsp_o = rsp_head_i;
   assign wb_rsp_valid_o = wb_rsp_valid_q;
-  assign wb_rsp_o = rsp_q;
+  assign wb_rsp_o = rsp_head_i;
   assign retry_valid_o = retry_valid_q;
-  assign retry_o = rsp_q;
+  assign retry_o = rsp_head_i;
   assign mshr_dat_valid_o = mshr_dat_valid_q;
-  assign mshr_dat_o = dat_q;
+  assign mshr_dat_o = dat_head_i;
 
   // error events, response first
   // A second error of the same cycle is sent one cycle later, so the error log sees
@@ -190,6 +185,10 @@ module rhn_l2_link_route
   `RHN_ASSERT(RspRoutedOrLogged,
               rsp_valid_i |=> mshr_rsp_valid_o || wb_rsp_valid_o || retry_valid_o || err_valid_o)
   `RHN_ASSERT(DatRoutedOrLogged, dat_valid_i |=> mshr_dat_valid_o || err_valid_o)
+  `RHN_ASSERT(RspHeadIsArrival, rsp_head_valid_i == $past(rsp_valid_i))
+  `RHN_ASSERT(DatHeadIsArrival, dat_head_valid_i == $past(dat_valid_i))
+  `RHN_ASSERT(RspHeadRouted, rsp_head_valid_i |-> $past(rsp_i) == rsp_head_i)
+  `RHN_ASSERT(DatHeadRouted, dat_head_valid_i |-> $past(dat_i) == dat_head_i)
   `RHN_ASSERT(MshrRspInRange,
               mshr_rsp_valid_o |-> is_mshr_txn(mshr_rsp_o.txn_id
               ) && mshr_rsp_o.opcode inside {RspComp, RspCompDbidResp, RspRespSepData})

@@ -217,16 +217,23 @@ module rhn_l2_mshr
   );
 
   // request issue
+  // A request allocated while no other waits is offered in its allocation cycle, so its flit
+  // goes from P3 straight into the link's port register. One that is not taken then waits in
+  // the issue register like any other.
   l2_mshr_mask_t issue_request;
   l2_mshr_mask_t issue_grant;
   l2_mshr_id_t issue_id;
   logic issue_any;
   logic issue_load;
   logic issue_fire;
+  logic bypass_valid;
+  logic bypass_fire;
+  logic alloc_load;
   logic txreq_valid_q;
   l2_mshr_id_t txreq_id_q;
   req_flit_t txreq_q;
   req_flit_t issue_flit;
+  req_flit_t alloc_flit;
 
   always_comb begin
     for (int unsigned i = 0; i < L2NumMshrs; i++) begin
@@ -246,9 +253,12 @@ module rhn_l2_mshr
       .valid_o    (issue_any)
   );
 
-  assign issue_fire  = txreq_valid_q && txreq_ready_i;
-  assign issue_load  = issue_any && (!txreq_valid_q || txreq_ready_i);
-  assign issue_entry = entry_q[issue_id];
+  assign issue_fire   = txreq_valid_q && txreq_ready_i;
+  assign issue_load   = issue_any && (!txreq_valid_q || txreq_ready_i);
+  assign bypass_valid = alloc_valid_i && !txreq_valid_q && !issue_any;
+  assign bypass_fire  = bypass_valid && txreq_ready_i;
+  assign alloc_load   = alloc_valid_i && !issue_any && (txreq_valid_q ? txreq_ready_i : !txreq_ready_i);
+  assign issue_entry  = entry_q[issue_id];
 
   always_comb begin
     issue_flit = '0;
@@ -263,32 +273,73 @@ module rhn_l2_mshr
     issue_flit.exp_comp_ack = is_read(issue_entry.opcode);
   end
 
+  always_comb begin
+    alloc_flit = '0;
+    alloc_flit.tgt_id = HomeNodeIds[l2_home_of(alloc_i.line)];
+    alloc_flit.src_id = ClusterId;
+    alloc_flit.txn_id = txn_id_t'(alloc_i.mshr);
+    alloc_flit.opcode = alloc_i.opcode;
+    alloc_flit.addr = {alloc_i.line, LineOffsetWidth'(0)};
+    alloc_flit.order = OrderNone;
+    alloc_flit.allow_retry = 1'b1;
+    alloc_flit.p_crd_type = PCrdCluster;
+    alloc_flit.exp_comp_ack = is_read(alloc_i.opcode);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       txreq_valid_q <= 1'b0;
       txreq_id_q <= '0;
       txreq_q <= '0;
-    end else if (!txreq_valid_q || txreq_ready_i) begin
-      txreq_valid_q <= issue_any;
-      if (issue_any) begin
-        txreq_id_q <= issue_id;
-        txreq_q <= issue_flit;
-      end
+    end else if (issue_load) begin
+      txreq_valid_q <= 1'b1;
+      txreq_id_q <= issue_id;
+      txreq_q <= issue_flit;
+    end else if (alloc_load) begin
+      txreq_valid_q <= 1'b1;
+      txreq_id_q <= alloc_i.mshr;
+      txreq_q <= alloc_flit;
+    end else if (issue_fire) begin
+      txreq_valid_q <= 1'b0;
     end
   end
 
-  assign txreq_valid_o = txreq_valid_q;
-  assign txreq_o = txreq_q;
+  assign txreq_valid_o = txreq_valid_q || bypass_valid;
+  assign txreq_o = txreq_valid_q ? txreq_q : alloc_flit;
 
   // fill pass requests
+  // An MSHR whose completion becomes whole while no other fill waits loads the fill register
+  // in that cycle, one cycle ahead of the arbiter.
   l2_mshr_mask_t fill_request;
   l2_mshr_mask_t fill_grant;
+  l2_mshr_mask_t complete_now;
   l2_mshr_id_t fill_id;
+  l2_mshr_id_t fill_bypass_id;
   logic fill_any;
+  logic fill_room;
   logic fill_load;
+  logic fill_bypass;
   logic fill_valid_q;
   l2_fill_t fill_q;
   l2_fill_t fill_next;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic l2_fill_t make_fill(l2_mshr_id_t id, l2_mshr_entry_t entry, logic partial);
+    return '{
+        mshr: id,
+        opcode: entry.opcode,
+        line: entry.line,
+        way_valid: entry.way_valid,
+        way: entry.way,
+        slot: entry.slot,
+        op: entry.op,
+        partial: partial,
+        data_valid: entry.beats == AllBeats && !entry.error,
+        state: entry.error ? L2StateI : fill_state(entry.opcode),
+        error: entry.error
+    };
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int unsigned i = 0; i < L2NumMshrs; i++) begin
@@ -308,32 +359,28 @@ module rhn_l2_mshr
       .valid_o    (fill_any)
   );
 
-  assign fill_load  = fill_any && (!fill_valid_q || fill_ready_i);
+  assign fill_room = !fill_valid_q || fill_ready_i;
+  assign fill_load = fill_any && fill_room;
   assign fill_entry = entry_q[fill_id];
+  assign fill_bypass_id = (dat_accept && complete_now[dat_id]) ? dat_id : rsp_id;
+  assign fill_bypass = !fill_any && fill_room &&
+      ((dat_accept && complete_now[dat_id]) || (rsp_accept && complete_now[rsp_id]));
 
   always_comb begin
-    fill_next = '{
-        mshr: fill_id,
-        opcode: fill_entry.opcode,
-        line: fill_entry.line,
-        way_valid: fill_entry.way_valid,
-        way: fill_entry.way,
-        slot: fill_entry.slot,
-        op: fill_entry.op,
-        partial: partial_q[fill_id],
-        data_valid: fill_entry.beats == AllBeats && !fill_entry.error,
-        state: fill_entry.error ? L2StateI : fill_state(fill_entry.opcode),
-        error: fill_entry.error
-    };
+    if (fill_any) begin
+      fill_next = make_fill(fill_id, fill_entry, partial_q[fill_id]);
+    end else begin
+      fill_next = make_fill(fill_bypass_id, entry_d[fill_bypass_id], partial_q[fill_bypass_id]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_q <= 1'b0;
       fill_q <= '0;
-    end else if (!fill_valid_q || fill_ready_i) begin
-      fill_valid_q <= fill_any;
-      if (fill_any) begin
+    end else if (fill_room) begin
+      fill_valid_q <= fill_any || fill_bypass;
+      if (fill_any || fill_bypass) begin
         fill_q <= fill_next;
       end
     end
@@ -427,8 +474,9 @@ module rhn_l2_mshr
       end
     end
     for (int unsigned i = 0; i < L2NumMshrs; i++) begin
-      if (entry_q[i].state == L2MshrSent && (comp_d[i] || (entry_d[i].beats == AllBeats &&
-          (!separate_d[i] || entry_d[i].resp_valid)))) begin
+      complete_now[i] = entry_q[i].state == L2MshrSent && (comp_d[i] ||
+          (entry_d[i].beats == AllBeats && (!separate_d[i] || entry_d[i].resp_valid)));
+      if (complete_now[i]) begin
         entry_d[i].state = L2MshrComplete;
       end
     end
@@ -446,6 +494,9 @@ module rhn_l2_mshr
     // fill pass and release
     if (fill_load) begin
       fill_picked_d[fill_id] = 1'b1;
+    end
+    if (fill_bypass) begin
+      fill_picked_d[fill_bypass_id] = 1'b1;
     end
     if (fill_done_valid_i) begin
       entry_d[fill_done_id_i].state = L2MshrAck;
@@ -477,8 +528,11 @@ module rhn_l2_mshr
       partial_d[alloc_i.mshr] = alloc_i.partial;
       comp_d[alloc_i.mshr] = 1'b0;
       separate_d[alloc_i.mshr] = 1'b0;
-      issue_picked_d[alloc_i.mshr] = 1'b0;
+      issue_picked_d[alloc_i.mshr] = alloc_load;
       fill_picked_d[alloc_i.mshr] = 1'b0;
+      if (bypass_fire) begin
+        entry_d[alloc_i.mshr].state = L2MshrSent;
+      end
     end
   end
 
@@ -650,6 +704,9 @@ module rhn_l2_mshr
   `RHN_ASSERT(FreeSetAgrees, free_next == l2_mshr_mask_t'(free_states(entry_d)))
   `RHN_ASSERT(LiveCount, 32'(live_q) == L2NumMshrs - 32'($countones(free_mask)))
   `RHN_ASSERT(IssueQueued, txreq_valid_q |-> entry_q[txreq_id_q].state == L2MshrQueued)
+  `RHN_ASSERT(BypassAlone, bypass_valid |-> !issue_load && !issue_fire)
+  `RHN_ASSERT(AllocLoadOnce, !(issue_load && alloc_load))
+  `RHN_ASSERT(FillBypassWhole, fill_bypass |-> complete_now[fill_bypass_id])
   `RHN_ASSERT_ONEHOT0(IssueGrantOneHot, issue_grant)
   `RHN_ASSERT_ONEHOT0(FillGrantOneHot, fill_grant)
   `RHN_ASSERT_ONEHOT0(MatchOneMshr, line_hit)
@@ -657,6 +714,10 @@ module rhn_l2_mshr
   `RHN_ASSERT_STABLE_HANDSHAKE(TxRspHold, txrsp_valid_o, txrsp_ready_i, txrsp_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(FillHold, fill_valid_o, fill_ready_i, fill_o)
   `RHN_COVER(AllBusy, free_mask == '0)
+  `RHN_COVER(BypassSent, bypass_fire)
+  `RHN_COVER(FillBypassed, fill_bypass)
+  `RHN_COVER(TwoCompleteTogether, $countones(complete_now) == 2)
+  `RHN_COVER(BypassHeld, bypass_valid && !txreq_ready_i)
   `RHN_COVER(CompAckWaits, txrsp_valid_o && !txrsp_ready_i)
   `RHN_COVER(FillBehindFill, fill_valid_o && !fill_ready_i && fill_any)
 

@@ -17,25 +17,29 @@ state. The rules it implements are those of *Rona-HN cluster cache*
      - Contents
    * - ``rhn_l2_link``
      - Port registers, link-up, the three ``rhn_credit_rx`` and three
-       ``rhn_credit_tx`` instances, the TXREQ arbiter, the idle status and
-       the port-level credit checks.
+       ``rhn_credit_tx`` instances, the idle status and the port-level
+       credit checks.
    * - ``rhn_l2_link_route``
-     - Decode of the RXRSP and RXDAT buffer heads, the routed flit
-       registers and the error event.
+     - Decode of the RXRSP and RXDAT flits as they enter their buffers, the
+       routed valid registers and the error event.
    * - ``rhn_l2_link_arb``
      - Priority of one source over another with a bounded run, used on
-       TXRSP and TXDAT.
+       TXREQ, TXRSP and TXDAT.
 
 Link-up and port registers
 --------------------------
 
 ``link_up_o`` is a flip-flop that is low in reset and high from the first
-clock after it. ``link_up_i`` and the three transmit credit inputs are
-registered at the port. The link is up while ``link_up_o`` and the
-registered ``link_up_i`` are both high, and this is the link state that every
-credit module sees and that ``link_active_o`` reports. Because the link state
-and the credits pass the same register, a credit that arrives in the cycle
-``link_up_i`` falls is discarded with the others.
+clock after it. The three transmit credit inputs are registered at the port,
+and so is the link state, the AND of ``link_up_o`` and ``link_up_i`` as both
+ends see them at the port. This registered state is what every credit module
+sees and what ``link_active_o`` reports. Because the link state and the
+credits pass registers in step, a credit is counted only when the link was up
+at the port in its own cycle. A credit that arrives in the cycle
+``link_up_i`` falls is discarded with the others, and so is one that arrives
+in the last cycle of reset, while ``link_up_o`` is still low. In the first
+cycle with ``link_up_o`` high the registered state is still low, so the first
+receive credits are on the port two cycles after the link comes up.
 
 Receive path
 ------------
@@ -47,10 +51,11 @@ buffer only while ``rxsnp_enable_i`` is high. RXSNP flits wait at the buffer
 head until ``rhn_l2_snoop`` pops them.
 
 RXRSP and RXDAT are popped in every cycle, so each flit leaves its buffer in
-cycle *t* + 1 and its credit is returned at once. The head is decoded in the
-same cycle, and the routed flit is on the unit outputs in cycle *t* + 2 from
-a register. One flit register per channel drives every output of that
-channel, and only the valids differ.
+cycle *t* + 1 and its credit is returned at once. The buffer head in cycle
+*t* + 1 is therefore the flit that arrived in cycle *t*. Its opcode and TxnID
+are decoded as it enters the buffer, the routed valids are registered, and
+the flit on the unit outputs in cycle *t* + 1 is the buffer head. Every output
+of a channel carries the same head, and only the valids differ.
 
 .. list-table:: Routing
    :header-rows: 1
@@ -98,8 +103,9 @@ by a live MSHR or buffer entry is checked by ``rhn_l2_mshr`` and
      - ``L2ErrTxnIdFree``
 
 The opcode is checked before the TxnID. An error event carries the code, the
-flit's ``src_id`` and TxnID, and zero slot and line. It is registered, so it
-is on ``err_o`` in the same cycle as a routed flit would be. When both
+flit's ``src_id`` and TxnID, and zero slot and line. It is decoded with the
+route and registered, so it is on ``err_o`` in the same cycle as a routed flit
+would be. When both
 channels drop a flit in one cycle, the RXRSP event goes first and the RXDAT
 event one cycle later, so the error log sees two events and sets its
 overflow bit.
@@ -113,16 +119,36 @@ and is on the port in the next cycle. Ready is high only while the link is up
 and a credit is held. A credit on the port in cycle *t* is held from cycle
 *t* + 2, and the first flit it carries is on the port in cycle *t* + 3.
 
-TXREQ alternates between ``rhn_l2_mshr`` and ``rhn_l2_wb`` through an
-``rhn_rr_arbiter`` of two inputs that advances on every flit sent.
+The three channels use the same arbiter (``rhn_l2_link_arb``) with a first
+and a second source. The first source goes first while both have a flit. The
+arbiter counts the first-source flits sent while the second source waits.
+After four, the waiting flit is sent next, and the count restarts when it has
+left. A source that is alone is sent in every cycle that has a credit.
 
-On TXRSP and TXDAT the snoop unit goes first while both sources have a flit.
-The arbiter counts the snoop flits sent while the other source (CompAck on
-TXRSP, CopyBackWrData on TXDAT) waits. After four, the waiting flit is sent
-next, and the count restarts when it has left. A source that
-is alone is sent in every cycle that has a credit. Beats of different
-messages may interleave on TXDAT, and the two beats of one message keep
-their order because each source offers them in order.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Channel
+     - First source
+     - Second source
+   * - TXREQ
+     - ``rhn_l2_mshr`` (requests and resends)
+     - ``rhn_l2_wb`` (WriteBackFull and Evict)
+   * - TXRSP
+     - ``rhn_l2_snoop``
+     - ``rhn_l2_mshr`` (CompAck)
+   * - TXDAT
+     - ``rhn_l2_snoop``
+     - ``rhn_l2_wb`` (CopyBackWrData)
+
+MSHR requests go first on TXREQ because a miss and the WriteBackFull or Evict
+of its victim are allocated in the same pass, and the read is the one a
+cluster request waits for. The MSHR unit offers a new request in its P3 cycle
+(see *rhn_l2_mshr*, Request issue), so the arbiter and the credit check lie
+on a path from the P3 decision to the TXREQ port register. Beats of different
+messages may interleave on TXDAT, and the two beats of one message keep their
+order because each source offers them in order.
 
 .. list-table:: Status
    :header-rows: 1
@@ -148,9 +174,10 @@ Checks
 Concurrent assertions cover the port credits (a flit leaves only against a
 credit received, arrives only against a credit given, and none moves while
 the link has been down for a cycle), RXSNP credits only while enabled, the
-pop of every RXRSP and RXDAT flit in the cycle after it arrives, the routing
-table, one routed response a cycle, a routed flit or an error event for
-every flit popped, stable offers on every transmit source, the snoop-first
-rule, and a bound of four snoop flits passing a waiting flit. The shared
-modules bring their own checks of credit overflow, buffer occupancy and
-arbiter grants.
+pop of every RXRSP and RXDAT flit in the cycle after it arrives, the buffer
+head being the flit that arrived in the cycle before, the routing table, one
+routed response a cycle, a routed flit or an error event for every flit
+popped, stable offers on every transmit source and on the RXSNP head, the
+first-source rule, and a bound of four first-source flits passing a waiting
+flit. The shared modules bring their own checks of credit overflow, buffer
+occupancy and arbiter grants.
