@@ -545,6 +545,161 @@ module rhn_l2_top
       .link_err_i         (link_err)
   );
 
+
+`ifdef RHN_ASSERTIONS_ON
+  // cross-unit invariants
+  // Helper registers keep the line of every live MSHR and buffer entry as the allocation and
+  // free ports show them, and the request passes on their way from P0 to P3, so that every
+  // check below is one expression of the current cycle.
+  localparam int unsigned PassDelay = 3;
+  localparam int unsigned CountWidth = 8;
+  localparam int unsigned NumTxns = L2NumMshrs + L2NumWbEntries;
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  l2_mshr_mask_t mshr_live_q;
+  line_addr_t [L2NumMshrs-1:0] mshr_line_q;
+  l2_wb_mask_t wb_live_q;
+  line_addr_t [L2NumWbEntries-1:0] wb_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_live_q <= '0;
+      mshr_line_q <= '0;
+      wb_live_q   <= '0;
+      wb_line_q   <= '0;
+    end else begin
+      if (mshr_freed_valid) begin
+        mshr_live_q[mshr_freed_id] <= 1'b0;
+      end
+      if (mshr_alloc_valid) begin
+        mshr_live_q[mshr_alloc.mshr] <= 1'b1;
+        mshr_line_q[mshr_alloc.mshr] <= mshr_alloc.line;
+      end
+      if (wb_freed_valid) begin
+        wb_live_q[wb_freed_id] <= 1'b0;
+      end
+      if (wb_alloc_valid) begin
+        wb_live_q[wb_alloc.wb] <= 1'b1;
+        wb_line_q[wb_alloc.wb] <= wb_alloc.line;
+      end
+    end
+  end
+
+  // request passes from P0 to P3, the pipe never stalls after P0
+  logic [PassDelay-1:0] pass_valid_q;
+  l2_req_pass_t [PassDelay-1:0] pass_q;
+  logic p0_request;
+  l2_req_pass_t p0_pass;
+
+  assign p0_request = (new_valid && new_ready) || (replay_valid && replay_ready);
+  assign p0_pass = (replay_valid && replay_ready) ? replay_pass : new_pass;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid_q <= '0;
+      pass_q <= '0;
+    end else begin
+      pass_valid_q <= {pass_valid_q[PassDelay-2:0], p0_request};
+      pass_q <= {pass_q[PassDelay-2:0], p0_pass};
+    end
+  end
+
+  logic p3_request;
+  // only the slot and line of the pass are checked
+  // verilator lint_off UNUSEDSIGNAL
+  l2_req_pass_t p3_pass;
+  // verilator lint_on UNUSEDSIGNAL
+  logic p3_performs;
+
+  assign p3_request = pass_valid_q[PassDelay-1];
+  assign p3_pass = pass_q[PassDelay-1];
+  assign p3_performs = p3_request &&
+      (outcome.outcome == L2OutcomeDone || outcome.outcome == L2OutcomeOwn);
+
+  // lines held by live transactions
+  l2_mshr_mask_t mshr_has_alloc_line;
+  l2_mshr_mask_t mshr_has_wb_line;
+  l2_mshr_mask_t mshr_has_p3_line;
+  l2_wb_mask_t wb_has_alloc_line;
+  l2_wb_mask_t wb_has_wb_line;
+  l2_wb_mask_t wb_has_p3_line;
+
+  always_comb begin
+    for (int unsigned i = 0; i < L2NumMshrs; i++) begin
+      mshr_has_alloc_line[i] = mshr_live_q[i] && mshr_line_q[i] == mshr_alloc.line;
+      mshr_has_wb_line[i] = mshr_live_q[i] && mshr_line_q[i] == wb_alloc.line;
+      mshr_has_p3_line[i] = mshr_live_q[i] && mshr_line_q[i] == p3_pass.line;
+    end
+    for (int unsigned i = 0; i < L2NumWbEntries; i++) begin
+      wb_has_alloc_line[i] = wb_live_q[i] && wb_line_q[i] == mshr_alloc.line;
+      wb_has_wb_line[i] = wb_live_q[i] && wb_line_q[i] == wb_alloc.line;
+      wb_has_p3_line[i] = wb_live_q[i] && wb_line_q[i] == p3_pass.line;
+    end
+  end
+
+  // retried requests and grants per home, seen at the ports of the retry place and at TXREQ
+  // Grants are matched by home alone, because a home grants a cluster only the PCrdType of its
+  // class. The type is checked on the resend against its RetryAck.
+  logic retry_ack;
+  logic retry_grant;
+  logic grant_home_known;
+  l2_home_t grant_home;
+  l2_txn_ref_t ack_ref;
+  logic resend;
+  l2_txn_ref_t sent_ref;
+  l2_home_t resend_home;
+  count_t [L2NumHomes-1:0] grants_q;
+  count_t [L2NumHomes-1:0] grants_d;
+  logic [NumTxns-1:0] refused_q;
+  p_crd_type_e [NumTxns-1:0] refused_type_q;
+
+  assign retry_ack = retry_valid && retry.opcode == RspRetryAck;
+  assign retry_grant = retry_valid && retry.opcode == RspPCrdGrant;
+  assign ack_ref = '{wb: retry.txn_id[6], index: retry.txn_id[L2MshrIdWidth-1:0]};
+  assign resend = txreq_valid_o && !txreq_flit_o.allow_retry;
+  assign sent_ref = '{wb: txreq_flit_o.txn_id[6], index: txreq_flit_o.txn_id[L2MshrIdWidth-1:0]};
+  assign resend_home = l2_home_of(txreq_flit_o.addr[PaWidth-1:LineOffsetWidth]);
+
+  always_comb begin
+    grant_home_known = 1'b0;
+    grant_home = '0;
+    for (int unsigned h = 0; h < L2NumHomes; h++) begin
+      if (retry.src_id == HomeNodeIds[h]) begin
+        grant_home_known = 1'b1;
+        grant_home = l2_home_t'(h);
+      end
+    end
+  end
+
+  always_comb begin
+    grants_d = grants_q;
+    if (retry_grant && grant_home_known) begin
+      grants_d[grant_home] = grants_q[grant_home] + 1'b1;
+    end
+    if (resend) begin
+      grants_d[resend_home] = grants_d[resend_home] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      grants_q <= '0;
+      refused_q <= '0;
+      refused_type_q <= '0;
+    end else begin
+      grants_q <= grants_d;
+      if (txreq_valid_o) begin
+        refused_q[sent_ref] <= 1'b0;
+      end
+      if (retry_ack) begin
+        refused_q[ack_ref] <= 1'b1;
+        refused_type_q[ack_ref] <= retry.p_crd_type;
+      end
+    end
+  end
+`endif
+
   // checks
   `RHN_ASSERT_INIT(SetsInRange,
                    NumSets >= 64 && NumSets <= L2NumSets && (NumSets & (NumSets - 1)) == 0)
@@ -553,5 +708,30 @@ module rhn_l2_top
   `RHN_ASSERT(WalkOnlyInFlush, walk_valid |-> cfg.flush_busy, clk_i, rst_n)
   `RHN_ASSERT_ONEHOT0(OneP5Destination, {result_valid, snoop_data_valid, victim_valid}, clk_i,
                       rst_n)
+
+  // one transaction per line
+  `RHN_ASSERT(OneMshrPerLine, !(mshr_alloc_valid && mshr_has_alloc_line != '0), clk_i, rst_n)
+  `RHN_ASSERT(MshrNotBuffered, !(mshr_alloc_valid && wb_has_alloc_line != '0), clk_i, rst_n)
+  `RHN_ASSERT(BufferedNotInMshr, !(wb_alloc_valid && mshr_has_wb_line != '0), clk_i, rst_n)
+  `RHN_ASSERT(OneBufferEntryPerLine, !(wb_alloc_valid && wb_has_wb_line != '0), clk_i, rst_n)
+  `RHN_ASSERT(VictimNotMissLine,
+              !(mshr_alloc_valid && wb_alloc_valid && mshr_alloc.line == wb_alloc.line), clk_i,
+              rst_n)
+  `RHN_ASSERT(MshrAllocFree, !(mshr_alloc_valid && mshr_live_q[mshr_alloc.mshr]), clk_i, rst_n)
+  `RHN_ASSERT(MshrFreedLive, !(mshr_freed_valid && !mshr_live_q[mshr_freed_id]), clk_i, rst_n)
+  `RHN_ASSERT(WbAllocFree, !(wb_alloc_valid && wb_live_q[wb_alloc.wb]), clk_i, rst_n)
+  `RHN_ASSERT(WbFreedLive, !(wb_freed_valid && !wb_live_q[wb_freed_id]), clk_i, rst_n)
+
+  // a request is performed only on a line without a live transaction, fills and snoops aside
+  `RHN_ASSERT(RequestPassOutcome,
+              !(p3_request && !(outcome_valid && outcome.slot == p3_pass.slot)), clk_i, rst_n)
+  `RHN_ASSERT(NoHitOnMshrLine, !(p3_performs && mshr_has_p3_line != '0), clk_i, rst_n)
+  `RHN_ASSERT(NoHitOnBufferedLine, !(p3_performs && wb_has_p3_line != '0), clk_i, rst_n)
+
+  // every grant is used once, and a resend follows a RetryAck and carries its PCrdType
+  `RHN_ASSERT(ResendAfterGrant, !(resend && grants_q[resend_home] == '0), clk_i, rst_n)
+  `RHN_ASSERT(ResendAfterRetryAck, !(resend && !refused_q[sent_ref]), clk_i, rst_n)
+  `RHN_ASSERT(ResendCreditType,
+              !(resend && txreq_flit_o.p_crd_type != refused_type_q[sent_ref]), clk_i, rst_n)
 
 endmodule

@@ -1067,9 +1067,8 @@ RXSNP, RXRSP and RXDAT each have an ``rhn_credit_rx`` of eight flits, and
 TXREQ, TXRSP and TXDAT an ``rhn_credit_tx`` with up to 15 credits. RXRSP and
 RXDAT are popped every cycle and routed by TxnID, so they never hold back
 their credits. RXSNP gives credits only while ``rxsnp_enable_i`` is high.
-TXREQ alternates between its two sources. On TXRSP and TXDAT the snoop unit
-goes first, but a waiting flit of the other source goes after at most four
-snoop flits.
+On TXREQ the MSHRs go first, and on TXRSP and TXDAT the snoop unit, but a
+waiting flit of the other source goes after at most four flits of the first.
 
 .. list-table::
    :header-rows: 1
@@ -1258,3 +1257,46 @@ the buffer is empty.
 ``hold`` is high while ``RHN_L2_CTRL``.HOLD is set, while a flush is busy and
 until ``clear_done`` after reset. Errors of one cycle are recorded in the
 order link, MSHR, buffer, pipe, request table.
+
+Checks across units
+-------------------
+
+``rhn_l2_top`` carries the assertions that no single unit can check. It keeps
+helper registers of its own: the line of every live MSHR and buffer entry,
+set by the allocation ports and cleared by the free reports, the request
+passes on their way from P0 to P3 (the pipe does not stall after P0), and per
+home the count of PCrdGrants not yet used by a resend. Each
+property is a single expression of the current cycle over these registers
+and the unit ports, so it can be restated as one clocked assertion for a
+proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``OneMshrPerLine``, ``OneBufferEntryPerLine``
+     - An allocation never names a line that a live MSHR or buffer entry of
+       the same kind holds.
+   * - ``MshrNotBuffered``, ``BufferedNotInMshr``, ``VictimNotMissLine``
+     - No line is held by an MSHR and a buffer entry at once.
+   * - ``MshrAllocFree``, ``MshrFreedLive``, ``WbAllocFree``, ``WbFreedLive``
+     - Allocations take free entries and free reports name live ones.
+   * - ``RequestPassOutcome``
+     - Every request pass taken into P0 has its outcome three cycles later.
+   * - ``NoHitOnMshrLine``, ``NoHitOnBufferedLine``
+     - A request pass that is answered (Done) or allocates (Own) finds no
+       live MSHR or buffer entry of its line. Fill and snoop passes are not
+       request passes and are not checked.
+   * - ``ResendAfterGrant``
+     - A resend on TXREQ (``allow_retry`` = 0) uses a PCrdGrant of its home
+       that no earlier resend has used.
+   * - ``ResendAfterRetryAck``, ``ResendCreditType``
+     - A resend follows a RetryAck of its TxnID and carries that RetryAck's
+       PCrdType.
+
+Grants are counted per home and not per PCrdType, because the retry place
+matches a PCrdGrant by its ``src_id`` alone, as the specification requires.
+A home that keeps its own rules grants a cluster only the PCrdType of the
+cluster class, so the two are the same for it.
