@@ -65,20 +65,8 @@ Failing tests
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
    * - l2_errors (``make test BLOCK=l2``)
-     - ``rhn_l2_req`` counts a request that it drops for an ID in use as a live slot for one cycle. With all 64
-       slots live, ``SlotsInRange`` of ``rhn_l2_cfg`` sees 65 and stops the run, and ``RHN_L2_STATUS``.SLOTS would
-       read 65 against its range of 0 to 64. The count is to be changed in the request table.
-   * - l2_reset_traffic, l2_first_cycle_after_reset (``make test BLOCK=l2``)
-     - The testbench leaves its transmit credit inputs high across a reset and does not count the credits that
-       the cache takes from them once the link is up, so a credit counter of the link overflows. l2_reset_traffic
-       fails on seed 5 of seeds 1 to 5.
-   * - l2_hit_latency, l2_miss_latency, l2_snoop_latency (``make test BLOCK=l2``)
-     - The tests measure requests and snoops that wait in P0 on the set interlock behind another pass of their
-       set, which the specification's unloaded bounds leave out. The largest Load hit latency is 11 cycles on
-       seed 1, the largest miss latency to ReadShared 9 to 14 cycles and the largest snoop latency 9 to 12
-       cycles on seeds 1 to 5, against 8 for each. An unloaded miss takes 6 cycles.
-   * - l2_hit_under_miss (``make test BLOCK=l2``)
-     - The measurement of hits while 32 misses are outstanding is not written, so the test fails.
+     - Passes on seeds 1, 2 and 4. On seed 3 a Load returns data other than the latest, and on seed 5 responses
+       leave out of the order of acceptance and the traffic does not drain. The cause is not yet analysed.
 
 Missing features and checks
 ---------------------------
