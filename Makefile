@@ -132,10 +132,10 @@ mutants:
 # full-size synthesis with timing before placement, layout at reduced sizes and gate-level checks;
 # outside CI
 synth:
-	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BUILD=$(BUILD) JOBS=$(JOBS) synth
+	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BLOCK=$(BLOCK) BUILD=$(BUILD) JOBS=$(JOBS) synth
 
 synth-units:
-	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BUILD=$(BUILD) JOBS=$(JOBS) synth-units
+	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BLOCK=$(BLOCK) BUILD=$(BUILD) JOBS=$(JOBS) synth-units
 
 pnr:
 	@$(MAKE) --no-print-directory -f syn/syn.mk VARIANT=$(VARIANT) BUILD=$(BUILD) JOBS=$(JOBS) \

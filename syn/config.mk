@@ -5,20 +5,27 @@ RHN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 VARIANT ?= dmt
 
 export PLATFORM = asap7
-# the whole block, or one unit of it alone (RHN_UNIT=sf, for example)
+# the home slice (whole, or one unit of it alone: RHN_UNIT=sf, for example) or the cluster cache
+RHN_BLOCK ?= slice
 RHN_UNIT ?=
-ifeq ($(RHN_UNIT),)
+ifeq ($(RHN_BLOCK),l2)
+export DESIGN_NAME = rhn_l2_top
+export DESIGN_NICKNAME = rhn_l2
+RHN_FILE_LIST = rtl/rhn_l2_top.f
+else ifeq ($(RHN_UNIT),)
 export DESIGN_NAME = rhn_top_$(VARIANT)
 export DESIGN_NICKNAME = rhn_$(VARIANT)
+RHN_FILE_LIST = rtl/rhn_top_$(VARIANT).f
 else
 export DESIGN_NAME = rhn_$(RHN_UNIT)
 export DESIGN_NICKNAME = rhn_$(VARIANT)_$(RHN_UNIT)
+RHN_FILE_LIST = rtl/rhn_top_$(VARIANT).f
 endif
 
 # sources from the shipped file list, without the behavioral macro models
 rhn_read_f = $(if $(1),$(foreach line,$(shell sed -e 's/^-f /-f:/' -e '/^[[:space:]]*$$/d' -e '/^\#/d' -e '/^\/\//d' $(RHN_ROOT)/$(1)),$(if $(filter -f:%,$(line)),$(call rhn_read_f,$(patsubst -f:%,%,$(line))),$(RHN_ROOT)/$(line))))
 
-export VERILOG_FILES = $(call rhn_read_f,rtl/rhn_top_$(VARIANT).f)
+export VERILOG_FILES = $(call rhn_read_f,$(RHN_FILE_LIST))
 export VERILOG_INCLUDE_DIRS = $(RHN_ROOT)/rtl
 export SDC_FILE = $(RHN_ROOT)/syn/constraints.sdc
 
@@ -36,10 +43,14 @@ RHN_ENTRY_UNITS = sf cfg ingress hazard flow snoop dbuf mem_dmt mem_axi mem_orde
 # the axi top builds the flow engines and the registers without direct memory transfer
 RHN_VARIANT_UNITS = cfg flow
 RHN_SLOT_UNITS = mem_dmt
+ifeq ($(RHN_BLOCK),l2)
+export VERILOG_TOP_PARAMS = NumSets $(RHN_NUM_SETS)
+else
 export VERILOG_TOP_PARAMS = $(if $(filter-out $(RHN_ENTRY_UNITS),$(RHN_UNIT)),,NumEntries $(RHN_NUM_ENTRIES)) \
   $(if $(filter-out $(RHN_SET_UNITS),$(RHN_UNIT)),,NumSets $(RHN_NUM_SETS)) \
   $(if $(filter $(RHN_VARIANT_UNITS),$(RHN_UNIT)),DmtSupported $(if $(filter axi,$(VARIANT)),0,1)) \
   $(if $(filter $(RHN_SLOT_UNITS),$(RHN_UNIT)),WriteSlots $(RHN_WRITE_SLOTS))
+endif
 
 # The memory ordering table keeps its line addresses in flops (128 rows of 39 bits once indexed),
 # which is over the flow's default limit for inferred arrays.

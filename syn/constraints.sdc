@@ -20,7 +20,7 @@ set out_min -20
 # one of its own flops. A unit's receive buffers and other input flops then need no hold buffers
 # against a peer that launches at the clock's ideal edge.
 set unit_max [expr {0.3 * $clk_period}]
-set whole_block [string match rhn_top_* [current_design]]
+set whole_block [expr {[string match rhn_top_* [current_design]] || [current_design] eq "rhn_l2_top"}]
 if {$whole_block} {
   set port_max $registered_max
   set port_clock {}

@@ -1,5 +1,7 @@
 # synthesis and layout through the OpenROAD flow; called from the top Makefile
 VARIANT ?= dmt
+# slice or l2 (the cluster cache, which has one build whatever VARIANT is)
+BLOCK ?= slice
 BUILD ?= build
 JOBS ?= 2
 
@@ -19,18 +21,25 @@ PNR_UNITS_dmt := $(PNR_SHARED_UNITS) cfg flow mem_dmt
 PNR_UNITS_axi := cfg flow mem_axi
 PNR_UNITS ?= $(PNR_UNITS_$(VARIANT))
 
+SYN_NAME := $(if $(filter l2,$(BLOCK)),l2,$(VARIANT))
 SYN_DIR := $(abspath syn)
-SYN_WORK := $(abspath $(BUILD))/synth_$(VARIANT)
+SYN_WORK := $(abspath $(BUILD))/synth_$(SYN_NAME)
+UNITS_WORK := $(abspath $(BUILD))/units_$(SYN_NAME)
 PNR_WORK := $(abspath $(BUILD))/pnr_$(VARIANT)
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk \
-       VARIANT=$(VARIANT) NUM_CORES=$(JOBS)
+       VARIANT=$(VARIANT) RHN_BLOCK=$(BLOCK) NUM_CORES=$(JOBS)
 
-.PHONY: synth synth-units pnr gate flow-check
+.PHONY: synth synth-units pnr gate flow-check slice-only
 
 flow-check:
 	@if [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "syn: FLOW_HOME does not point to the OpenROAD flow"; exit 1; \
 	fi
+	@case "$(BLOCK)" in slice|l2) ;; *) echo "syn: BLOCK must be slice or l2"; exit 1;; esac
+
+# the cluster cache is synthesized at full size only
+slice-only:
+	@if [ "$(BLOCK)" != slice ]; then echo "syn: $(MAKECMDGOALS) is not set up for BLOCK=$(BLOCK)"; exit 1; fi
 
 # full size, timed before placement at the slow corner
 synth: flow-check
@@ -40,15 +49,15 @@ synth: flow-check
 
 # full size with every unit kept as a module, for the cell count per unit
 synth-units: flow-check
-	$(ORFS) WORK_HOME=$(abspath $(BUILD))/units_$(VARIANT) SYNTH_HIERARCHICAL=1 \
+	$(ORFS) WORK_HOME=$(UNITS_WORK) SYNTH_HIERARCHICAL=1 \
 	  SYNTH_MINIMUM_KEEP_SIZE=1000000000 SYNTH_CANONICALIZE_TCL=$(SYN_DIR)/keep_units.tcl synth
-	@grep -A40 'design hierarchy' $(abspath $(BUILD))/units_$(VARIANT)/reports/asap7/rhn_$(VARIANT)/base/synth_stat.txt
+	@grep -A40 'design hierarchy' $(UNITS_WORK)/reports/asap7/rhn_$(SYN_NAME)/base/synth_stat.txt
 
 # Each unit is laid out alone at the reduced sizes, to the end of routing, and its sign-off figures
 # are checked. UNIT=name runs one of them.
 UNIT ?= $(PNR_UNITS)
 
-pnr: flow-check
+pnr: flow-check slice-only
 	@failed=""; for unit in $(UNIT); do \
 	  entries=$(PNR_NUM_ENTRIES); \
 	  if [ "$$unit" = flow ]; then entries=$(PNR_FLOW_ENTRIES); fi; \
@@ -62,7 +71,7 @@ pnr: flow-check
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
 # whole block at the reduced sizes, synthesized, then checked at gate level
-gate: flow-check
+gate: flow-check slice-only
 	$(ORFS) WORK_HOME=$(PNR_WORK) RHN_NUM_ENTRIES=$(PNR_NUM_ENTRIES) RHN_NUM_SETS=$(PNR_NUM_SETS) synth
 	@$(MAKE) --no-print-directory -f dv/gate/gate.mk VARIANT=$(VARIANT) BUILD=$(abspath $(BUILD))/gate_$(VARIANT) \
 	  PNR_WORK=$(PNR_WORK) NUM_ENTRIES=$(PNR_NUM_ENTRIES) NUM_SETS=$(PNR_NUM_SETS) JOBS=$(JOBS) run
