@@ -1,46 +1,97 @@
 #!/usr/bin/env bash
-# usage: mutants/draw.sh [--list] UNIT...
-#   appends the share of each named unit to mutants/mutants.tsv; existing rows are never touched
+# usage: mutants/draw.sh [--block slice|l2] [--list] UNIT...
+#   appends the share of each named unit to the block's table (mutants/mutants.tsv for the home
+#   slice, mutants/l2_mutants.tsv for the cluster cache); existing rows are never touched
 #   --list prints the logic lines of every unit with their operators and draws nothing
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
-TABLE=mutants/mutants.tsv
+BLOCK=slice
+if [[ ${1:-} == --block ]]; then
+  BLOCK=${2:-}
+  shift 2 || true
+fi
+
 SEED=rona-hn-mutants
 TOTAL=30
 CONTROL_TOTAL=15
 
-UNITS=(ingress hazard sf flow snoop dbuf mem cfg)
+case $BLOCK in
+  slice)
+    TABLE=mutants/mutants.tsv
+    PREFIX=m
 
-declare -A FILES=(
-  [ingress]="rtl/rhn_ingress.sv rtl/rhn_ingress_alloc.sv rtl/rhn_ingress_retry.sv rtl/rhn_ingress_retry_queue.sv"
-  [hazard]="rtl/rhn_hazard.sv"
-  [sf]="rtl/rhn_sf.sv rtl/rhn_sf_bank.sv rtl/rhn_sf_clear.sv rtl/rhn_sf_victim.sv"
-  [flow]="rtl/rhn_flow.sv rtl/rhn_flow_decide.sv rtl/rhn_flow_dir.sv rtl/rhn_flow_engine.sv rtl/rhn_flow_events.sv rtl/rhn_flow_jobs.sv rtl/rhn_flow_outcome.sv rtl/rhn_flow_queue.sv rtl/rhn_flow_retire.sv"
-  [snoop]="rtl/rhn_snoop.sv"
-  [dbuf]="rtl/rhn_dbuf.sv"
-  [mem]="rtl/rhn_mem_order.sv rtl/rhn_mem_wdata.sv rtl/rhn_mem_dmt.sv rtl/rhn_mem_axi.sv"
-  [cfg]="rtl/rhn_cfg.sv rtl/rhn_cfg_regs.sv rtl/rhn_cfg_walker.sv"
-)
+    UNITS=(ingress hazard sf flow snoop dbuf mem cfg)
 
-# catching test of each unit whose own tests pass, and of files that need another test
-declare -A TESTS=(
-  [hazard]="make unit UNIT=hazard SEED=1"
-  [sf]="make unit UNIT=sf SEED=1"
-  [ingress]="make top VARIANT=dmt TEST=random SEED=1"
-  [flow]="make top VARIANT=dmt TEST=random SEED=1"
-  [snoop]="make top VARIANT=dmt TEST=random SEED=1"
-  [dbuf]="make top VARIANT=dmt TEST=random SEED=1"
-  [mem]="make top VARIANT=dmt TEST=random SEED=1"
-  [cfg]="make top VARIANT=dmt TEST=random SEED=1"
-)
-declare -A FILE_TESTS=(
-  [rtl/rhn_ingress_retry.sv]="make top VARIANT=dmt TEST=retry SEED=1"
-  [rtl/rhn_ingress_retry_queue.sv]="make top VARIANT=dmt TEST=retry SEED=1"
-  [rtl/rhn_mem_axi.sv]="make top VARIANT=axi TEST=random SEED=1"
-  [rtl/rhn_cfg_regs.sv]="make top VARIANT=dmt TEST=errors SEED=1"
-  [rtl/rhn_cfg_walker.sv]="make top VARIANT=dmt TEST=way_disable SEED=1"
-)
+    declare -A FILES=(
+      [ingress]="rtl/rhn_ingress.sv rtl/rhn_ingress_alloc.sv rtl/rhn_ingress_retry.sv rtl/rhn_ingress_retry_queue.sv"
+      [hazard]="rtl/rhn_hazard.sv"
+      [sf]="rtl/rhn_sf.sv rtl/rhn_sf_bank.sv rtl/rhn_sf_clear.sv rtl/rhn_sf_victim.sv"
+      [flow]="rtl/rhn_flow.sv rtl/rhn_flow_decide.sv rtl/rhn_flow_dir.sv rtl/rhn_flow_engine.sv rtl/rhn_flow_events.sv rtl/rhn_flow_jobs.sv rtl/rhn_flow_outcome.sv rtl/rhn_flow_queue.sv rtl/rhn_flow_retire.sv"
+      [snoop]="rtl/rhn_snoop.sv"
+      [dbuf]="rtl/rhn_dbuf.sv"
+      [mem]="rtl/rhn_mem_order.sv rtl/rhn_mem_wdata.sv rtl/rhn_mem_dmt.sv rtl/rhn_mem_axi.sv"
+      [cfg]="rtl/rhn_cfg.sv rtl/rhn_cfg_regs.sv rtl/rhn_cfg_walker.sv"
+    )
+
+    # catching test of each unit whose own tests pass, and of files that need another test
+    declare -A TESTS=(
+      [hazard]="make unit UNIT=hazard SEED=1"
+      [sf]="make unit UNIT=sf SEED=1"
+      [ingress]="make top VARIANT=dmt TEST=random SEED=1"
+      [flow]="make top VARIANT=dmt TEST=random SEED=1"
+      [snoop]="make top VARIANT=dmt TEST=random SEED=1"
+      [dbuf]="make top VARIANT=dmt TEST=random SEED=1"
+      [mem]="make top VARIANT=dmt TEST=random SEED=1"
+      [cfg]="make top VARIANT=dmt TEST=random SEED=1"
+    )
+    declare -A FILE_TESTS=(
+      [rtl/rhn_ingress_retry.sv]="make top VARIANT=dmt TEST=retry SEED=1"
+      [rtl/rhn_ingress_retry_queue.sv]="make top VARIANT=dmt TEST=retry SEED=1"
+      [rtl/rhn_mem_axi.sv]="make top VARIANT=axi TEST=random SEED=1"
+      [rtl/rhn_cfg_regs.sv]="make top VARIANT=dmt TEST=errors SEED=1"
+      [rtl/rhn_cfg_walker.sv]="make top VARIANT=dmt TEST=way_disable SEED=1"
+    )
+    ;;
+  l2)
+    TABLE=mutants/l2_mutants.tsv
+    PREFIX=c
+
+    UNITS=(l2_req l2_pipe l2_data l2_mshr l2_wb l2_snoop l2_link l2_cfg)
+
+    declare -A FILES=(
+      [l2_req]="rtl/rhn_l2_req.sv"
+      [l2_pipe]="rtl/rhn_l2_pipe.sv rtl/rhn_l2_pipe_arb.sv rtl/rhn_l2_pipe_tags.sv rtl/rhn_l2_pipe_lookup.sv rtl/rhn_l2_pipe_victim.sv rtl/rhn_l2_pipe_decide.sv"
+      [l2_data]="rtl/rhn_l2_data.sv rtl/rhn_l2_data_array.sv"
+      [l2_mshr]="rtl/rhn_l2_mshr.sv rtl/rhn_l2_mshr_rx.sv rtl/rhn_l2_mshr_retry.sv"
+      [l2_wb]="rtl/rhn_l2_wb.sv rtl/rhn_l2_wb_data.sv"
+      [l2_snoop]="rtl/rhn_l2_snoop.sv"
+      [l2_link]="rtl/rhn_l2_link.sv rtl/rhn_l2_link_arb.sv rtl/rhn_l2_link_route.sv"
+      [l2_cfg]="rtl/rhn_l2_cfg.sv rtl/rhn_l2_cfg_walk.sv"
+    )
+
+    # The random test mixes every request, completion path, retry order and snoop. Snoops get the
+    # test that sends them at any time, and the flush walker the one test that flushes on the
+    # 64-set build.
+    declare -A TESTS=(
+      [l2_req]="make test BLOCK=l2 TEST=l2_random SEED=1"
+      [l2_pipe]="make test BLOCK=l2 TEST=l2_random SEED=1"
+      [l2_data]="make test BLOCK=l2 TEST=l2_random SEED=1"
+      [l2_mshr]="make test BLOCK=l2 TEST=l2_random SEED=1"
+      [l2_wb]="make test BLOCK=l2 TEST=l2_random SEED=1"
+      [l2_snoop]="make test BLOCK=l2 TEST=l2_snoop_any_time SEED=1"
+      [l2_link]="make test BLOCK=l2 TEST=l2_random SEED=1"
+      [l2_cfg]="make test BLOCK=l2 TEST=l2_random SEED=1"
+    )
+    declare -A FILE_TESTS=(
+      [rtl/rhn_l2_cfg_walk.sv]="make test BLOCK=l2 TEST=l2_flush_waits_for_outstanding_miss SEED=1"
+    )
+    ;;
+  *)
+    echo "draw: unknown block $BLOCK" >&2
+    exit 2
+    ;;
+esac
 
 HEADER='# Deliberate test bugs: each row is one fault applied by mutants/run.sh to a copy of rtl/ and dv/
 # in the build folder, never to the working tree, and none of them is part of the design.
@@ -274,7 +325,7 @@ if [[ ${1:-} == --list ]]; then
   exit 0
 fi
 
-[[ $# -ge 1 ]] || { echo "usage: $0 [--list] UNIT..." >&2; exit 2; }
+[[ $# -ge 1 ]] || { echo "usage: $0 [--block slice|l2] [--list] UNIT..." >&2; exit 2; }
 for unit in "$@"; do
   [[ -n ${FILES[$unit]:-} ]] || { echo "draw: unknown unit $unit" >&2; exit 2; }
   [[ -n ${TESTS[$unit]:-} ]] || { echo "draw: no catching test for $unit" >&2; exit 2; }
@@ -342,7 +393,7 @@ awk -v left=$((TOTAL - used)) -v control_left=$((CONTROL_TOTAL - used_control)) 
 echo "unit logic_lines share control"
 cat "$work/shares"
 
-next_id=$(rows | awk -F'\t' '{ sub(/^m/, "", $1); if ($1 + 0 > max) max = $1 + 0 } END { print max + 1 }')
+next_id=$(rows | awk -F'\t' '{ sub(/^[a-z]+/, "", $1); if ($1 + 0 > max) max = $1 + 0 } END { print max + 1 }')
 
 for unit in "$@"; do
   read -r _ _ share control < <(awk -v u="$unit" '$1 == u' "$work/shares") || true
@@ -379,9 +430,9 @@ for unit in "$@"; do
     awk -F'\t' -v f="$file" -v l="$line" '$1 == f && $2 == l' "$work/$unit.ops" > "$work/candidates"
     chosen=$(shuf -n 1 --random-source=<(stream "$SEED:$unit:$pick") "$work/candidates")
     IFS=$'\t' read -r _ _ _ operator old new <<< "$chosen"
-    printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$unit" "$file" "$line" "$old" "$new" \
+    printf '%s%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$PREFIX" "$next_id" "$unit" "$file" "$line" "$old" "$new" \
       "$operator" "$class" "${FILE_TESTS[$file]:-${TESTS[$unit]}}" >> "$TABLE"
-    echo "m$(printf %02d "$next_id") $unit $file:$line $operator $class"
+    echo "$PREFIX$(printf %02d "$next_id") $unit $file:$line $operator $class"
     next_id=$((next_id + 1))
   done < "$work/$unit.picked"
 done
