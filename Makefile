@@ -126,8 +126,13 @@ formal-sim-%:
 	echo "  $$proof testbench passed, seed $(SEED)"
 
 # planted faults on one schema build per testbench; fails on an unwaived survivor
+# BLOCK=l2 runs the cluster cache's own table alone
 mutants:
+ifeq ($(BLOCK),l2)
+	@mutants/run.sh -b $(BUILD)/mutants_l2 -j $(JOBS) -T mutants/l2_mutants.tsv
+else
 	@mutants/run.sh -b $(BUILD)/mutants -j $(JOBS)
+endif
 
 # full-size synthesis with timing before placement, layout at reduced sizes and gate-level checks;
 # outside CI

@@ -1,32 +1,46 @@
 #!/usr/bin/env bash
-# usage: mutants/run.sh [-b build_dir] [-j jobs] [-t seconds] [id...]
-#   runs every row of mutants/mutants.tsv, or the named ones, on one mutant schema build per testbench
+# usage: mutants/run.sh [-b build_dir] [-j jobs] [-t seconds] [-T table]... [id...]
+#   runs every row of the tables (mutants/mutants.tsv unless -T names others), or the named rows, on
+#   one mutant schema build per testbench
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-TABLE=mutants/mutants.tsv
+TABLES=()
 BUILD=build/mutants
 LIMIT=600
 WAIVERS_ALLOWED=2
 JOBS=${JOBS:-2}
 
-while getopts "b:j:t:" option; do
+while getopts "b:j:t:T:" option; do
   case $option in
     b) BUILD=$OPTARG ;;
     j) JOBS=$OPTARG ;;
     t) LIMIT=$OPTARG ;;
-    *) echo "usage: $0 [-b build_dir] [-j jobs] [-t seconds] [id...]" >&2; exit 2 ;;
+    T) TABLES+=("$OPTARG") ;;
+    *) echo "usage: $0 [-b build_dir] [-j jobs] [-t seconds] [-T table]... [id...]" >&2; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
+((${#TABLES[@]} > 0)) || TABLES=(mutants/mutants.tsv)
 
-[[ -f $TABLE ]] || { echo "mutants: $TABLE missing" >&2; exit 1; }
+for table in "${TABLES[@]}"; do
+  [[ -f $table ]] || { echo "mutants: $table missing" >&2; exit 1; }
+done
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
 tree=$BUILD/schema
-FAILED='^(MODEL ERROR|TB ERROR)|FAIL|Assertion failed|%Error|%Fatal'
+FAILED='^(MODEL ERROR|TB ERROR|L2 MODEL ERROR|HOME ERROR)|FAIL|Assertion failed|%Error|%Fatal'
 results=$BUILD/results.tsv
 start=$(date +%s)
+
+# The tables share their columns, and their ids differ in prefix, so their rows are run as one.
+TABLE=$BUILD/table.tsv
+{
+  grep -v '^#' "${TABLES[0]}" | head -1
+  for table in "${TABLES[@]}"; do
+    grep -v '^#' "$table" | tail -n +2
+  done
+} > "$TABLE"
 
 rows() {
   grep -v '^#' "$TABLE" | tail -n +2 | awk -F'\t' -v want=" $* " 'want == "  " || index(want, " " $1 " ")'
@@ -39,6 +53,8 @@ parse() {
     echo "unit_${BASH_REMATCH[1]} ${BASH_REMATCH[2]} unit_${BASH_REMATCH[1]}"
   elif [[ $command =~ ^make\ top\ VARIANT=([a-z]+)\ TEST=([a-z_0-9]+)\ SEED=([0-9]+)$ ]]; then
     echo "top_${BASH_REMATCH[1]} ${BASH_REMATCH[3]} ${BASH_REMATCH[2]}"
+  elif [[ $command =~ ^make\ test\ BLOCK=l2\ TEST=([a-z_0-9]+)\ SEED=([0-9]+)$ ]]; then
+    echo "l2 ${BASH_REMATCH[2]} ${BASH_REMATCH[1]}"
   else
     return 1
   fi
@@ -50,6 +66,8 @@ build_bench() {
   case $bench in
     unit_*) make -C "$tree" --no-print-directory -f "dv/unit/${bench#unit_}/unit.mk" BUILD="$dir" JOBS="$JOBS" build ;;
     top_*) make -C "$tree" --no-print-directory -f dv/tb/tb.mk VARIANT="${bench#top_}" BUILD="$dir" JOBS="$JOBS" build ;;
+    # a test name other than all builds the 64-set testbench alone
+    l2) make -C "$tree" --no-print-directory -f dv/l2/tb/tb.mk TEST=l2_random BUILD="$dir" JOBS="$JOBS" build ;;
   esac
 }
 
@@ -62,6 +80,7 @@ run_bench() {
     unit_hazard) binaries=("$dir/tb_rhn_hazard"); pass='^PASS: rhn_hazard unit test'; test=all ;;
     unit_sf) binaries=("$dir/small/Vtb_rhn_sf" "$dir/full/Vtb_rhn_sf"); pass='^PASS: rhn_sf unit test'; test=all ;;
     top_*) binaries=("$dir/obj/Vrhn_tb"); pass="^TEST $test SEED $seed PASSED" ;;
+    l2) binaries=("$dir/sets64/Vrhn_l2_tb"); pass="^PASS $test\$" ;;
   esac
   : > "$log"
   for binary in "${binaries[@]}"; do
@@ -201,9 +220,10 @@ awk '$2 == "GONE" { printf "%s\t-\tGONE\t0\t%s\n", $1, $0 }' "$BUILD/schema.log"
 # table and verdict
 survivors=0
 waived=0
+declare -A waived_in
 broken=0
 printf 'id\ttest\tresult\tseconds\tdetail\n' > "$results"
-printf '%-5s  %-26s %-20s %7s\n' id test result time
+printf '%-5s  %-38s %-20s %7s\n' id test result time
 while IFS=$'\t' read -r id bench seed name status further; do
   IFS=$'\t' read -r _ test verdict seconds detail < <(awk -F'\t' -v id="$id" '$1 == id' "$BUILD/runs.tsv")
   case ${verdict:-ERROR} in
@@ -215,6 +235,7 @@ while IFS=$'\t' read -r id bench seed name status further; do
       elif [[ $verdict == PASS && $status == waived:* ]]; then
         result=$result/waived
         waived=$((waived + 1))
+        waived_in[${id%%[0-9]*}]=$((${waived_in[${id%%[0-9]*}]:-0} + 1))
       elif [[ $verdict == PASS ]]; then
         survivors=$((survivors + 1))
       else
@@ -224,7 +245,7 @@ while IFS=$'\t' read -r id bench seed name status further; do
     *) result=${verdict:-ERROR}; broken=$((broken + 1)) ;;
   esac
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "${test:-$name}" "$result" "${seconds:-0}" "${detail:-}" >> "$results"
-  printf '%-5s  %-26s %-20s %5s s\n' "$id" "${test:-$name}" "$result" "${seconds:-0}"
+  printf '%-5s  %-38s %-20s %5s s\n' "$id" "${test:-$name}" "$result" "${seconds:-0}"
 done < "$BUILD/rows.tsv"
 
 echo "mutants: $(($(date +%s) - start)) s with $JOBS jobs, $survivors unwaived survivors, $waived waived, $broken not run to a verdict"
@@ -232,6 +253,14 @@ echo "mutants: results in $results, logs in $BUILD/logs"
 if ((broken > 0)); then
   echo "mutants: a row that timed out, crashed or whose line is gone fails the run" >&2
 fi
-if ((survivors > 0 || waived > WAIVERS_ALLOWED || broken > 0)); then
+# each table may waive its own two rows
+over=0
+for prefix in "${!waived_in[@]}"; do
+  if ((${waived_in[$prefix]} > WAIVERS_ALLOWED)); then
+    echo "mutants: ${waived_in[$prefix]} waived rows with prefix $prefix, more than $WAIVERS_ALLOWED" >&2
+    over=1
+  fi
+done
+if ((survivors > 0 || over > 0 || broken > 0)); then
   exit 1
 fi

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 # usage: mutants/schema.py table source_dir copy_dir [id...]
-#   copy of the RTL in which each row's line takes its new text under +MUTANT=m<n>; exits 3 when a
-#   row's old text does not match exactly one line, and 1 on any other failure
+#   copy of the RTL in which each row's line takes its new text under +MUTANT=<id> (m<n> for the
+#   home slice, c<n> for the cluster cache); exits 3 when a row's old text does not match exactly
+#   one line, and 1 on any other failure
 
 import re
 import shutil
@@ -194,6 +195,12 @@ def main():
         by_file.setdefault(row["file"], []).append(row)
 
     for name, file_rows in sorted(by_file.items()):
+        # the select reads one plusarg, so the rows of a file must share their prefix
+        prefixes = {re.match(r"^[a-z]*", row["id"]).group(0) for row in file_rows}
+        if len(prefixes) != 1:
+            print(f"schema: rows of more than one table in {name}", file=sys.stderr)
+            return 1
+        prefix = prefixes.pop()
         path = copy / Path(name).relative_to("rtl")
         if not path.exists():
             for row in file_rows:
@@ -203,7 +210,7 @@ def main():
         lines = path.read_text().splitlines()
         changed = False
         for row in file_rows:
-            number = int(row["id"].lstrip("m"))
+            number = int(row["id"][len(prefix):])
             found = [i for i, line in enumerate(lines) if normal(line) == row["old"]]
             if len(found) != 1:
                 print(f"{row['id']} GONE old text found {len(found)} times in {name}")
@@ -226,7 +233,7 @@ def main():
             lines[at:at] = [
                 "",
                 f"  int unsigned {SELECT};",
-                f"  initial if (!$value$plusargs(\"MUTANT=m%d\", {SELECT})) {SELECT} = 0;",
+                f"  initial if (!$value$plusargs(\"MUTANT={prefix}%d\", {SELECT})) {SELECT} = 0;",
             ]
             path.write_text("\n".join(lines) + "\n")
     return 3 if gone else 0
