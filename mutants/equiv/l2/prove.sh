@@ -1,0 +1,108 @@
+#!/usr/bin/env bash
+# usage: mutants/equiv/l2/prove.sh id|control
+#   proves a cluster cache row's mutant equivalent to the RTL with eqy
+set -euo pipefail
+cd "$(dirname "$0")/../../.."
+
+TABLE=mutants/l2_mutants.tsv
+id=$1
+work=build/mutants/equiv/$id
+
+# "control" makes a change that is not equivalent, which the same flow must refuse
+if [[ $id == control ]]; then
+  file=rtl/rhn_l2_pipe_lookup.sv
+  old='lookup_o.wb_hit       = wb_match_i.hit;'
+  new="lookup_o.wb_hit       = 1'b0;"
+else
+  IFS=$'\t' read -r _ _ file _ old new _ < <(grep -v '^#' "$TABLE" | awk -F'\t' -v id="$id" '$1 == id')
+fi
+[[ -n ${file:-} ]] || { echo "prove: no row $id" >&2; exit 2; }
+
+# The proof is made on the smallest module that holds every reader of the changed net. c21 needs
+# the whole cache, because only the pipeline's arbiter ties the snoop grant to the snoop valid.
+case $id in
+  c07 | control) top=rhn_l2_pipe_lookup; params= ;;
+  c21) top=rhn_l2_top; params="-G NumSets=64" ;;
+  *) echo "prove: no proof set up for $id" >&2; exit 2 ;;
+esac
+
+sources() {
+  local list=$1 line
+  while read -r line; do
+    line=${line%%//*}
+    [[ -z ${line// /} || $line == \#* ]] && continue
+    if [[ $line == "-f "* ]]; then sources "${line#-f }"; else echo "$line"; fi
+  done < "$list"
+}
+
+# gate copy with the row applied by its text
+rm -rf "$work"
+mkdir -p "$work/gate/rtl"
+cp rtl/*.sv rtl/*.svh "$work/gate/rtl/"
+awk -v old="$old" -v new="$new" '
+  { text = $0; sub(/\/\/.*/, "", text); gsub(/^[ \t]+|[ \t]+$/, "", text) }
+  text == old { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new; count++ }
+  { print }
+  END { if (count != 1) exit 1 }
+' "$file" > "$work/gate/$file" || { echo "prove: old text of $id not found once" >&2; exit 1; }
+
+# The RAM macros are black boxes, matched by instance name, so both designs read the same data.
+files=$(sources rtl/rhn_l2_top.f | tr '\n' ' ')
+cat > "$work/macros.sv" << 'MACROS'
+(* blackbox *)
+module fakeram7_256x256 (
+    output logic [255:0] rd_out,
+    input logic [7:0] addr_in,
+    input logic we_in,
+    input logic [255:0] wd_in,
+    input logic clk,
+    input logic ce_in
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_64x256 (
+    output logic [255:0] rd_out,
+    input logic [5:0] addr_in,
+    input logic we_in,
+    input logic [255:0] wd_in,
+    input logic clk,
+    input logic ce_in
+);
+endmodule
+
+(* blackbox *)
+module fakeregfile_64x64 (
+    output logic [63:0] rdata_out,
+    input logic [5:0] raddr_in,
+    input logic ren_in,
+    input logic rclk,
+    input logic [63:0] wdata_in,
+    input logic [5:0] waddr_in,
+    input logic wen_in,
+    input logic [63:0] wmask_in,
+    input logic wclk
+);
+endmodule
+MACROS
+
+root=$(pwd)
+cat > "$work/$id.eqy" << CONFIG
+[gold]
+read_slang -DSYNTHESIS -I$root/rtl --top $top $params $root/$work/macros.sv $(for f in $files; do echo -n "$root/$f "; done)
+prep -top $top
+memory_map
+
+[gate]
+read_slang -DSYNTHESIS -I$root/$work/gate/rtl --top $top $params $root/$work/macros.sv $(for f in $files; do echo -n "$root/$work/gate/$f "; done)
+prep -top $top
+memory_map
+
+[strategy sat]
+use sat
+depth 5
+CONFIG
+
+eqy -f -d "$work/eqy" "$work/$id.eqy" > "$work/eqy.log" 2>&1 || true
+tail -5 "$work/eqy.log"
+grep -q "Successfully proved designs equivalent" "$work/eqy.log"
