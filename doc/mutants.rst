@@ -11,7 +11,8 @@ the RTL in the build folder, they are never part of the design, and nothing in
 Thirty mutants are spread over the eight units in proportion to their logic
 lines, at least three per unit, and 15 of the 30 sit in control logic. A unit's
 share is drawn, and joins ``make mutants``, in the landing where the unit's own
-tests first pass.
+tests first pass. The cluster cache has thirty mutants of its own, drawn and
+run by the same scripts, which are described under Cluster cache.
 
 Drawing
 -------
@@ -163,7 +164,8 @@ Running
 
 ``make mutants`` calls ``mutants/run.sh``, which runs every row with ``JOBS``
 runs in parallel. ``run.sh [-b dir] [-j jobs] [-t seconds] [id...]`` runs the
-named rows only.
+named rows only. Each ``-T table`` adds a table in place of
+``mutants/mutants.tsv``, and the rows of all tables given are run in one pool.
 
 ``run.sh`` first writes a schema copy of ``rtl/`` to ``build/mutants/schema``,
 next to copies of ``Makefile`` and ``dv/``. In the copy, every row's line is
@@ -677,3 +679,422 @@ an edit of the line itself will report the row as ``GONE``: m04 to m06
 (``rhn_sf``, ``rhn_sf_bank``), m07 and m08 (``rhn_ingress_retry_queue``), m09
 (``rhn_ingress``), m10 to m16 (``rhn_flow``, ``rhn_flow_outcome``,
 ``rhn_flow_engine``), m17 to m19 (``rhn_snoop``) and m30 (``rhn_cfg_regs``).
+
+Cluster cache
+-------------
+
+The cluster cache keeps its rows in ``mutants/l2_mutants.tsv``, with the
+columns and rules of the slice's table. Its rows are named ``c01`` to ``c30``
+and are selected by ``+MUTANT=c<n>``, so the two tables can be run in one pool.
+``draw.sh --block l2`` draws them with the operators, share rule, seed and
+shuffles described above. The shuffles are keyed by the cache's unit names.
+The top level ``rhn_l2_top``, the package and the shared library belong to no
+unit and are not drawn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Logic lines
+     - Share
+     - Control
+     - Rows
+   * - l2_req
+     - ``rhn_l2_req``
+     - 91
+     - 3
+     - 2
+     - c01 to c03
+   * - l2_pipe
+     - ``rhn_l2_pipe`` and its five submodules ``rhn_l2_pipe_*``
+     - 222
+     - 5
+     - 3
+     - c04 to c08
+   * - l2_data
+     - ``rhn_l2_data``, ``rhn_l2_data_array``
+     - 55
+     - 3
+     - 2
+     - c09 to c11
+   * - l2_mshr
+     - ``rhn_l2_mshr``, ``rhn_l2_mshr_rx``, ``rhn_l2_mshr_retry``
+     - 236
+     - 6
+     - 3
+     - c12 to c17
+   * - l2_wb
+     - ``rhn_l2_wb``, ``rhn_l2_wb_data``
+     - 130
+     - 3
+     - 1
+     - c18 to c20
+   * - l2_snoop
+     - ``rhn_l2_snoop``
+     - 51
+     - 3
+     - 1
+     - c21 to c23
+   * - l2_link
+     - ``rhn_l2_link``, ``rhn_l2_link_arb``, ``rhn_l2_link_route``
+     - 63
+     - 3
+     - 1
+     - c24 to c26
+   * - l2_cfg
+     - ``rhn_l2_cfg``, ``rhn_l2_cfg_walk``
+     - 144
+     - 4
+     - 2
+     - c27 to c30
+
+All eight shares were drawn at once, when the cache first ran at the top level
+and its top-level tests passed. Every row is caught by a top-level test of the
+cache (``make test BLOCK=l2 TEST=<name> SEED=1``). The random test mixes every
+request, completion path, retry order and snoop, and is named for every unit
+except two. Snoops get ``l2_snoop_any_time``, and the flush walker
+(``rhn_l2_cfg_walk``) gets ``l2_flush_waits_for_outstanding_miss``, the only
+test on the 64-set build that flushes.
+
+``make mutants BLOCK=l2`` runs the table alone, in ``build/mutants_l2``. The
+cache testbench is built once from the schema copy at 64 sets, and a run
+passes only on its ``PASS <test>`` line. An error of the reference model or of
+the behavioural home, a testbench check, an assertion and the testbench's
+drain and flush watchdogs (200,000 cycles) count as kills. The table is not
+part of ``make mutants`` without ``BLOCK``, so continuous integration does not
+run it yet.
+
+Results
+~~~~~~~
+
+``make mutants BLOCK=l2 JOBS=2`` took 331 seconds on the project machine with
+other jobs running, of which 208 went to the build of the testbench. Each base
+run took 1 to 2 seconds, and each mutant run 1 to 3 seconds, except c14 and c15 (64
+and 65 seconds to the drain watchdog) and c28 (40 seconds to the flush
+watchdog). Nineteen rows were killed and eleven survived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 15 24 24 10 10 12
+
+   * - Row
+     - File
+     - Old text
+     - New text
+     - Test
+     - Result
+     - First failure
+   * - c01
+     - ``rhn_l2_req.sv``
+     - ``assign pred_mask = insert ? line_match & ~done_mask : '0;``
+     - ``assign pred_mask = insert ? line_match & done_mask : '0;``
+     - l2_random
+     - killed
+     - assertion ``OneTailPerLine``
+   * - c02
+     - ``rhn_l2_req.sv``
+     - ``assign done_mask = outcome_done ? L2NumSlots'(1) << outcome_i.slot : '0;``
+     - ``assign done_mask = outcome_done ? L2NumSlots'(1) << outcome_i.slot : '1;``
+     - l2_random
+     - killed
+     - model: response for ID 3 ahead of ID 29, accepted earlier
+   * - c03
+     - ``rhn_l2_req.sv``
+     - ``err_q.node   <= ClusterId;``
+     - ``err_q.node   <= err_q.node;``
+     - l2_random
+     - survived
+     - none
+   * - c04
+     - ``rhn_l2_pipe_decide.sv``
+     - ``if (wb_alloc && l2_is_dirty(walk_state)) begin``
+     - ``if (wb_alloc || l2_is_dirty(walk_state)) begin``
+     - l2_random
+     - survived
+     - none
+   * - c05
+     - ``rhn_l2_pipe_decide.sv``
+     - ``cmd.src = (fill.op == L2OpStore) ? L2SrcFillStore : L2SrcFill;``
+     - ``cmd.src = (fill.op != L2OpStore) ? L2SrcFillStore : L2SrcFill;``
+     - l2_random
+     - killed
+     - model: CopyBackWrData data differs from the line
+   * - c06
+     - ``rhn_l2_pipe.sv``
+     - ``if (lookup.mshr_hit || lookup.wb_hit) begin``
+     - ``if (lookup.wb_hit) begin``
+     - l2_random
+     - survived
+     - none
+   * - c07
+     - ``rhn_l2_pipe_lookup.sv``
+     - ``lookup_o              = '0;``
+     - ``lookup_o              = '1;``
+     - l2_random
+     - survived
+     - none
+   * - c08
+     - ``rhn_l2_pipe.sv``
+     - ``p4_q        <= p3_q;``
+     - ``p4_q        <= p4_q;``
+     - l2_random
+     - killed
+     - assertion ``OnePassPerSet``
+   * - c09
+     - ``rhn_l2_data.sv``
+     - ``p5_mask_q <= p4_mask;``
+     - ``p5_mask_q <= p5_mask_q;``
+     - l2_random
+     - killed
+     - model: Load returned data other than the latest
+   * - c10
+     - ``rhn_l2_data.sv``
+     - ``p4_valid_q <= data_cmd_valid_i;``
+     - ``p4_valid_q <= p4_valid_q;``
+     - l2_random
+     - killed
+     - model: request answered in the wrong state
+   * - c11
+     - ``rhn_l2_data.sv``
+     - ``p4_valid_q <= 1'b0;``
+     - ``p4_valid_q <= 1'b1;``
+     - l2_random
+     - survived
+     - none
+   * - c12
+     - ``rhn_l2_mshr.sv``
+     - ``txreq_q <= issue_flit;``
+     - ``txreq_q <= txreq_q;``
+     - l2_random
+     - killed
+     - model: TXREQ flit to a node other than the line's home
+   * - c13
+     - ``rhn_l2_mshr.sv``
+     - ``mask[i] = entries[i].state == L2MshrFree;``
+     - ``mask[i] = entries[i + 1'b1].state == L2MshrFree;``
+     - l2_random
+     - killed
+     - assertion ``FreeSetAgrees``
+   * - c14
+     - ``rhn_l2_mshr.sv``
+     - ``entry_d[rsp_id].resp_valid = 1'b1;``
+     - ``entry_d[rsp_id].resp_valid = 1'b0;``
+     - l2_random
+     - killed
+     - drain watchdog: request never answered
+   * - c15
+     - ``rhn_l2_mshr_rx.sv``
+     - ``assign dat_same = rsp_accept_o && rsp_id == dat_id;``
+     - ``assign dat_same = rsp_id == dat_id;``
+     - l2_random
+     - killed
+     - drain watchdog: request never answered
+   * - c16
+     - ``rhn_l2_mshr_retry.sv``
+     - ``listed_d[grant_home] = 1'b0;``
+     - ``listed_d[grant_home] = 1'b1;``
+     - l2_random
+     - killed
+     - assertion ``FreeSetAgrees``
+   * - c17
+     - ``rhn_l2_mshr_retry.sv``
+     - ``wb_refused_d[ack_ref.index] = 1'b1;``
+     - ``wb_refused_d[ack_ref.index] = 1'b0;``
+     - l2_random
+     - survived
+     - none
+   * - c18
+     - ``rhn_l2_wb.sv``
+     - ``entries_q[rsp_id].dbid     <= rsp_i.dbid;``
+     - ``entries_q[rsp_id].dbid     <= entries_q[rsp_id].dbid;``
+     - l2_random
+     - killed
+     - model: CopyBackWrData matches no buffer entry
+   * - c19
+     - ``rhn_l2_wb.sv``
+     - ``if (snooped_valid_i) begin``
+     - ``if (!(snooped_valid_i)) begin``
+     - l2_random
+     - killed
+     - model: CopyBackWrData with the wrong Resp
+   * - c20
+     - ``rhn_l2_wb.sv``
+     - ``err_d        = '0;``
+     - ``err_d        = '1;``
+     - l2_random
+     - survived
+     - none
+   * - c21
+     - ``rhn_l2_snoop.sv``
+     - ``assign alloc = snp_valid_o && snp_ready_i;``
+     - ``assign alloc = snp_ready_i;``
+     - l2_snoop_any_time
+     - survived
+     - none
+   * - c22
+     - ``rhn_l2_snoop.sv``
+     - ``rsp_sent_q <= 1'b1;``
+     - ``rsp_sent_q <= rsp_sent_q;``
+     - l2_snoop_any_time
+     - killed
+     - model: snoop response does not fit its answer
+   * - c23
+     - ``rhn_l2_snoop.sv``
+     - ``txdat_o.data = line[beat_q];``
+     - ``txdat_o.data = line[beat_q + 1'b1];``
+     - l2_snoop_any_time
+     - killed
+     - model: snoop answer fits no order
+   * - c24
+     - ``rhn_l2_link_arb.sv``
+     - ``run_q <= run_q + 1'b1;``
+     - ``run_q <= run_q + 1'b0;``
+     - l2_random
+     - survived
+     - none
+   * - c25
+     - ``rhn_l2_link_route.sv``
+     - ``rsp_q <= rsp_i;``
+     - ``rsp_q <= rsp_q;``
+     - l2_random
+     - killed
+     - assertion ``MshrRspInRange``
+   * - c26
+     - ``rhn_l2_link.sv``
+     - ``!txreq_valid_o && !txrsp_valid_o && !txdat_valid_o;``
+     - ``!txreq_valid_o || !txrsp_valid_o && !txdat_valid_o;``
+     - l2_random
+     - survived
+     - none
+   * - c27
+     - ``rhn_l2_cfg.sv``
+     - ``err_overflow_d = 1'b1;``
+     - ``err_overflow_d = 1'b0;``
+     - l2_random
+     - killed
+     - testbench: error log overflow bit not predicted
+   * - c28
+     - ``rhn_l2_cfg_walk.sv``
+     - ``assign head_left = head_valid ? (head.valid_ways & ~issued_q) : '0;``
+     - ``assign head_left = head_valid ? (head.valid_ways & ~issued_q) : '1;``
+     - l2_flush_waits_for_outstanding_miss
+     - killed
+     - flush watchdog: flush never ended
+   * - c29
+     - ``rhn_l2_cfg.sv``
+     - ``flush_done_q <= flush_done_d;``
+     - ``flush_done_q <= flush_done_q;``
+     - l2_random
+     - survived
+     - none
+   * - c30
+     - ``rhn_l2_cfg.sv``
+     - ``psel_q    <= psel_i;``
+     - ``psel_q    <= psel_q;``
+     - l2_random
+     - killed
+     - testbench: APB access never completed
+
+Every survivor was also run against each of the 15 cache tests that pass on
+the 64-set build. Only c04 and c29 fail one of them: the flush test
+``l2_flush_waits_for_outstanding_miss`` stops c04 at the assertion
+``VictimWriteBack`` of ``rhn_l2_wb`` and c29 at its check of FLUSH_DONE. Both
+rows sit on the flush path, which the random test never takes.
+
+Survivors
+~~~~~~~~~
+
+c07 is proved equivalent, and c11 and c21 are equivalent by the argument given
+below. The other eight rows need a test. The table gives the test proposed for
+each. None of them is written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 54
+
+   * - Row
+     - Why the tests miss it
+     - Proposed test
+   * - c03
+     - The node field of an ``L2ErrIdInUse`` record keeps its power-up value.
+       Only ``l2_errors`` reuses a live ID, and that test is on the
+       known-issues list.
+     - A request whose ID names a live slot is the first error after the log
+       is cleared. The log must read code ``L2ErrIdInUse``, NODE equal to
+       ``ClusterId``, TxnID 0, the ID and the request's line. The build uses a
+       ``ClusterId`` other than 0, because the field has no reset.
+   * - c04
+     - A dirty line of the flush walk is read towards the buffer even when no
+       buffer entry was free. The random test never flushes.
+     - ``l2_flush_waits_for_outstanding_miss`` kills it and can be named as
+       the row's further test.
+   * - c06
+     - A request that parks on an MSHR is taken as one that may write its tag
+       bank in P3, so a pass to the same bank waits a cycle in P0. Only the
+       rate changes.
+     - Hits to distinct sets, one a cycle, in which every fourth request is a
+       Load of a line with an outstanding miss and the next pass uses the same
+       tag bank. The hits must keep one response a cycle.
+   * - c17
+     - A second RetryAck to a buffer entry that was refused and not yet resent
+       is accepted instead of being logged and dropped. The behavioural home
+       never sends it.
+     - The home answers a WriteBackFull or Evict with RetryAck and repeats the
+       RetryAck before its PCrdGrant. The cache must log
+       ``L2ErrUnexpectedRsp`` with that TxnID, resend once after the grant and
+       complete the writeback.
+   * - c20
+     - A buffer error sets the fields it does not name to ones, so the log
+       shows ID 63, or line all ones for ``L2ErrTxnIdFree``. The random test
+       compares the log only when it holds the one error of the run.
+     - A WriteBackFull answered by Comp with NDERR, and later a Comp naming a
+       free buffer TxnID, each as the only error after a clear. The log must
+       show ID 0 with the entry's line, and ID 0 with address 0, as the
+       specification's error table gives.
+   * - c24
+     - The run counter of the transmit arbiter never counts, so CompAck and
+       CopyBackWrData can wait behind any number of snoop responses. No test
+       queues more than four snoop responses past a waiting flit.
+     - With TXRSP credits held back, a CompAck and more than four snoop
+       responses queue, and credits then return one a cycle. The CompAck must
+       leave after at most four snoop responses (assertion
+       ``SecondNotStarved``). The same on TXDAT with CopyBackWrData.
+   * - c26
+     - The link reports idle while a flit is on TXRSP or TXDAT and TXREQ is
+       quiet, so IDLE rises one cycle early. No test reads IDLE in that cycle.
+     - After single snoops to an idle cache, the fabric polls
+       ``RHN_L2_STATUS`` back to back and takes the link down at the first
+       IDLE. Every SnpResp and CopyBackWrData must have reached the home.
+   * - c29
+     - FLUSH_DONE is never set. The random test never flushes.
+     - ``l2_flush_waits_for_outstanding_miss`` kills it and can be named as
+       the row's further test.
+
+Equivalent rows
+~~~~~~~~~~~~~~~
+
+c07 changes the default of ``lookup_o`` in ``rhn_l2_pipe_lookup`` from all
+zeros to all ones, but every field of the structure is assigned after it.
+``mutants/equiv/l2/prove.sh c07`` proves the unit with the row applied equal to
+the RTL with EQY, by its ``sat`` strategy on each of the 411 partitions, in
+about a minute. ``prove.sh control`` applies a change that is not equivalent
+(``wb_hit`` forced to 0) and fails on partition ``lookup_o.6``, which shows
+that the check can fail. The RAM macros are read as black boxes, matched by
+instance name, so both designs see the same macro outputs.
+
+c21 lets ``rhn_l2_snoop`` take a slot whenever the pipeline grants the snoop
+source, without its own valid. The pipeline's arbiter grants a source only
+while that source's valid is high, so in the cache the two conditions are
+always equal. The unit alone is not equivalent, because there its grant is a
+free input.
+
+c11 sets the reset value of ``p4_valid_q`` in ``rhn_l2_data`` to 1. After
+reset the P4 stage then holds for one cycle a command with op ``L2DataNone``
+and destination ``L2DstNone``, which reads and writes nothing and reaches no
+output. The only lasting change is that the P5 line and mask registers, which
+have no reset, take a known value. They are read only under a valid P5 command
+with a destination, which always loads them first. EQY cannot state an
+equivalence that holds from reset, and a miter of ``rhn_l2_data`` holds the
+data array, so this row is not proved. It is a candidate for one of the two
+waivers of the table.
