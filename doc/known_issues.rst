@@ -65,8 +65,20 @@ Failing tests
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
    * - l2_errors (``make test BLOCK=l2``)
-     - Passes on seeds 1, 2 and 4. On seed 3 a Load returns data other than the latest, and on seed 5 responses
-       leave out of the order of acceptance and the traffic does not drain. The cause is not yet analysed.
+     - Fails on seed 4 and passes on seeds 1, 2, 3 and 5. The cluster reuses an ID in the cycle before that ID's
+       response is on the port. ``rhn_l2_req`` checks the ID a cycle after the transfer, when the slot is
+       already Free, so it keeps that request and drops the next one with the same ID, which the specification
+       accepts. Which seeds fail depends on the cycle in which responses leave. With the check also counting
+       the ID of the response on the port in that cycle, the test passed on seeds 1 to 5.
+   * - l2_snoop_latency (``make test BLOCK=l2``)
+     - Fails on seeds 1 and 3 with no snoop measured, and passes on seeds 2, 4 and 5. The test measures a snoop
+       only when it reaches an idle cache, and on these seeds none of its snoops does. No measured snoop has
+       exceeded 8 cycles.
+   * - l2_reset_traffic (``make test BLOCK=l2``)
+     - Fails on seed 2. A SnpUnique of a line held in a WriteBackFull entry is answered SnpRespData/I_PD from
+       the entry, and a Comp with NDERR then frees the entry before the answer leaves. The RTL answer is the
+       one the specification gives for the order in which the snoop was performed. The reference model builds
+       its candidates when the answer leaves and no longer sees the entry.
 
 Missing features and checks
 ---------------------------
