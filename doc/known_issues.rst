@@ -65,11 +65,13 @@ Failing tests
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
    * - l2_errors (``make test BLOCK=l2``)
-     - Fails on seed 4 and passes on seeds 1, 2, 3 and 5. The cluster reuses an ID in the cycle before that ID's
-       response is on the port. ``rhn_l2_req`` checks the ID a cycle after the transfer, when the slot is
-       already Free, so it keeps that request and drops the next one with the same ID, which the specification
-       accepts. Which seeds fail depends on the cycle in which responses leave. With the check also counting
-       the ID of the response on the port in that cycle, the test passed on seeds 1 to 5.
+     - Fails on seed 4 and passes on seeds 1, 2, 3 and 5, which of them fail depending on the cycle in which
+       responses leave. The faults are in ``rhn_l2_req`` around IDs reused while live. When the cluster reuses
+       an ID in the cycle before that ID's response is on the port, the unit checks the ID a cycle after the
+       transfer, finds the slot already Free, keeps that request and drops the next one with the same ID,
+       which the specification accepts. On seed 4 a slot also takes a pass for a line that no request with
+       its ID named. With the check also counting the ID of the response on the port, the test passed on
+       seeds 1 to 5, but the second symptom has not been analysed.
    * - l2_snoop_latency (``make test BLOCK=l2``)
      - Fails on seeds 1 and 3 with no snoop measured, and passes on seeds 2, 4 and 5. The test measures a snoop
        only when it reaches an idle cache, and on these seeds none of its snoops does. No measured snoop has
