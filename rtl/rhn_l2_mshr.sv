@@ -217,15 +217,17 @@ module rhn_l2_mshr
   );
 
   // request issue
-  // An allocation that finds no other MSHR Queued and the issue register free or leaving loads
-  // the register in its P3 cycle, skipping the arbiter. The register keeps the P3 decision off
-  // the link arbiter and credit check.
+  // A request allocated while no other waits is offered in its allocation cycle, so its flit
+  // goes from P3 straight into the link's port register. One that is not taken then waits in
+  // the issue register like any other.
   l2_mshr_mask_t issue_request;
   l2_mshr_mask_t issue_grant;
   l2_mshr_id_t issue_id;
   logic issue_any;
   logic issue_load;
   logic issue_fire;
+  logic bypass_valid;
+  logic bypass_fire;
   logic alloc_load;
   logic txreq_valid_q;
   l2_mshr_id_t txreq_id_q;
@@ -251,10 +253,12 @@ module rhn_l2_mshr
       .valid_o    (issue_any)
   );
 
-  assign issue_fire  = txreq_valid_q && txreq_ready_i;
-  assign issue_load  = issue_any && (!txreq_valid_q || txreq_ready_i);
-  assign alloc_load  = alloc_valid_i && !issue_any && (!txreq_valid_q || txreq_ready_i);
-  assign issue_entry = entry_q[issue_id];
+  assign issue_fire   = txreq_valid_q && txreq_ready_i;
+  assign issue_load   = issue_any && (!txreq_valid_q || txreq_ready_i);
+  assign bypass_valid = alloc_valid_i && !txreq_valid_q && !issue_any;
+  assign bypass_fire  = bypass_valid && txreq_ready_i;
+  assign alloc_load   = alloc_valid_i && !issue_any && (txreq_valid_q ? txreq_ready_i : !txreq_ready_i);
+  assign issue_entry  = entry_q[issue_id];
 
   always_comb begin
     issue_flit = '0;
@@ -300,22 +304,42 @@ module rhn_l2_mshr
     end
   end
 
-  assign txreq_valid_o = txreq_valid_q;
-  assign txreq_o = txreq_q;
+  assign txreq_valid_o = txreq_valid_q || bypass_valid;
+  assign txreq_o = txreq_valid_q ? txreq_q : alloc_flit;
 
   // fill pass requests
-  // The fill register loads only from the arbiter, one cycle after the completion becomes
-  // whole, so the inbound accept never reaches the register or the pipe's fill grant.
+  // An MSHR whose completion becomes whole while no other fill waits loads the fill register
+  // in that cycle, one cycle ahead of the arbiter.
   l2_mshr_mask_t fill_request;
   l2_mshr_mask_t fill_grant;
   l2_mshr_mask_t complete_now;
   l2_mshr_id_t fill_id;
+  l2_mshr_id_t fill_bypass_id;
   logic fill_any;
   logic fill_room;
   logic fill_load;
+  logic fill_bypass;
   logic fill_valid_q;
   l2_fill_t fill_q;
   l2_fill_t fill_next;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic l2_fill_t make_fill(l2_mshr_id_t id, l2_mshr_entry_t entry, logic partial);
+    return '{
+        mshr: id,
+        opcode: entry.opcode,
+        line: entry.line,
+        way_valid: entry.way_valid,
+        way: entry.way,
+        slot: entry.slot,
+        op: entry.op,
+        partial: partial,
+        data_valid: entry.beats == AllBeats && !entry.error,
+        state: entry.error ? L2StateI : fill_state(entry.opcode),
+        error: entry.error
+    };
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int unsigned i = 0; i < L2NumMshrs; i++) begin
@@ -338,21 +362,16 @@ module rhn_l2_mshr
   assign fill_room = !fill_valid_q || fill_ready_i;
   assign fill_load = fill_any && fill_room;
   assign fill_entry = entry_q[fill_id];
+  assign fill_bypass_id = (dat_accept && complete_now[dat_id]) ? dat_id : rsp_id;
+  assign fill_bypass = !fill_any && fill_room &&
+      ((dat_accept && complete_now[dat_id]) || (rsp_accept && complete_now[rsp_id]));
 
   always_comb begin
-    fill_next = '{
-        mshr: fill_id,
-        opcode: fill_entry.opcode,
-        line: fill_entry.line,
-        way_valid: fill_entry.way_valid,
-        way: fill_entry.way,
-        slot: fill_entry.slot,
-        op: fill_entry.op,
-        partial: partial_q[fill_id],
-        data_valid: fill_entry.beats == AllBeats && !fill_entry.error,
-        state: fill_entry.error ? L2StateI : fill_state(fill_entry.opcode),
-        error: fill_entry.error
-    };
+    if (fill_any) begin
+      fill_next = make_fill(fill_id, fill_entry, partial_q[fill_id]);
+    end else begin
+      fill_next = make_fill(fill_bypass_id, entry_d[fill_bypass_id], partial_q[fill_bypass_id]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,8 +379,8 @@ module rhn_l2_mshr
       fill_valid_q <= 1'b0;
       fill_q <= '0;
     end else if (fill_room) begin
-      fill_valid_q <= fill_any;
-      if (fill_any) begin
+      fill_valid_q <= fill_any || fill_bypass;
+      if (fill_any || fill_bypass) begin
         fill_q <= fill_next;
       end
     end
@@ -476,6 +495,9 @@ module rhn_l2_mshr
     if (fill_load) begin
       fill_picked_d[fill_id] = 1'b1;
     end
+    if (fill_bypass) begin
+      fill_picked_d[fill_bypass_id] = 1'b1;
+    end
     if (fill_done_valid_i) begin
       entry_d[fill_done_id_i].state = L2MshrAck;
     end
@@ -508,6 +530,9 @@ module rhn_l2_mshr
       separate_d[alloc_i.mshr] = 1'b0;
       issue_picked_d[alloc_i.mshr] = alloc_load;
       fill_picked_d[alloc_i.mshr] = 1'b0;
+      if (bypass_fire) begin
+        entry_d[alloc_i.mshr].state = L2MshrSent;
+      end
     end
   end
 
@@ -679,7 +704,9 @@ module rhn_l2_mshr
   `RHN_ASSERT(FreeSetAgrees, free_next == l2_mshr_mask_t'(free_states(entry_d)))
   `RHN_ASSERT(LiveCount, 32'(live_q) == L2NumMshrs - 32'($countones(free_mask)))
   `RHN_ASSERT(IssueQueued, txreq_valid_q |-> entry_q[txreq_id_q].state == L2MshrQueued)
+  `RHN_ASSERT(BypassAlone, bypass_valid |-> !issue_load && !issue_fire)
   `RHN_ASSERT(AllocLoadOnce, !(issue_load && alloc_load))
+  `RHN_ASSERT(FillBypassWhole, fill_bypass |-> complete_now[fill_bypass_id])
   `RHN_ASSERT_ONEHOT0(IssueGrantOneHot, issue_grant)
   `RHN_ASSERT_ONEHOT0(FillGrantOneHot, fill_grant)
   `RHN_ASSERT_ONEHOT0(MatchOneMshr, line_hit)
@@ -687,9 +714,10 @@ module rhn_l2_mshr
   `RHN_ASSERT_STABLE_HANDSHAKE(TxRspHold, txrsp_valid_o, txrsp_ready_i, txrsp_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(FillHold, fill_valid_o, fill_ready_i, fill_o)
   `RHN_COVER(AllBusy, free_mask == '0)
-  `RHN_COVER(AllocLoaded, alloc_load)
-  `RHN_COVER(AllocLoadedBehindSend, alloc_load && issue_fire)
+  `RHN_COVER(BypassSent, bypass_fire)
+  `RHN_COVER(FillBypassed, fill_bypass)
   `RHN_COVER(TwoCompleteTogether, $countones(complete_now) == 2)
+  `RHN_COVER(BypassHeld, bypass_valid && !txreq_ready_i)
   `RHN_COVER(CompAckWaits, txrsp_valid_o && !txrsp_ready_i)
   `RHN_COVER(FillBehindFill, fill_valid_o && !fill_ready_i && fill_any)
 

@@ -144,10 +144,11 @@ left. A source that is alone is sent in every cycle that has a credit.
 
 MSHR requests go first on TXREQ because a miss and the WriteBackFull or Evict
 of its victim are allocated in the same pass, and the read is the one a
-cluster request waits for. Every source offers its flit from a register, so
-the arbiter and the credit check start from registers on all three channels.
-Beats of different messages may interleave on TXDAT, and the two beats of one
-message keep their order because each source offers them in order.
+cluster request waits for. The MSHR unit offers a new request in its P3 cycle
+(see *rhn_l2_mshr*, Request issue), so the arbiter and the credit check lie
+on a path from the P3 decision to the TXREQ port register. Beats of different
+messages may interleave on TXDAT, and the two beats of one message keep their
+order because each source offers them in order.
 
 .. list-table:: Status
    :header-rows: 1

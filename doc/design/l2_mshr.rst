@@ -76,13 +76,15 @@ takes ``tgt_id`` from ``HomeNodeIds`` by PA[8:6], ``src_id`` from
 ReadShared, ReadUnique and MakeReadUnique. The MSHR becomes Sent in the cycle
 its flit is taken, so no response can meet it in Queued.
 
-An allocation that finds no other MSHR Queued, while the TXREQ register is
-empty or its flit is taken in that cycle, loads the register directly in its
-P3 cycle with the flit built from ``alloc_i``. The request is offered to
-``rhn_l2_link`` in the next cycle and is on TXREQ one cycle later. Because
-``txreq_valid_o`` and ``txreq_o`` come from the register, the P3 decision
-ends at the register and does not reach the link arbiter or the credit
-check. An allocation that meets another Queued MSHR waits for the arbiter.
+An allocation that finds the TXREQ register empty and no other MSHR Queued
+is offered on ``txreq_valid_o`` in its own P3 cycle, with the flit built from
+``alloc_i``. The link takes it into its port register in that cycle, and the
+request is on TXREQ one cycle after P3. If the link does not take it, the
+flit is loaded into the TXREQ register and waits there. An allocation in a
+cycle in which the register's flit is taken and no other MSHR is Queued is
+loaded into the register directly. The offer adds a path from the P3
+decision through the flit build, the link arbiter and the credit check to
+the link's port register.
 
 .. list-table:: Unloaded issue, P3 of the allocating pass in cycle *c*
    :header-rows: 1
@@ -90,12 +92,10 @@ check. An allocation that meets another Queued MSHR waits for the arbiter.
 
    * - Event
      - Cycle
-   * - ``alloc_valid_i``, TXREQ register loaded
+   * - ``alloc_valid_i``, ``txreq_valid_o``, taken by ``rhn_l2_link``
      - *c*
-   * - ``txreq_valid_o``, taken by ``rhn_l2_link``
-     - *c* + 1
    * - Request on the TXREQ port
-     - *c* + 2
+     - *c* + 1
 
 Completions
 -----------
@@ -143,11 +143,11 @@ Fill pass
 
 A second arbiter of 32 inputs picks one Complete MSHR that is not already
 picked and loads the fill register, which is held until ``fill_ready_i``.
-A fill can be offered in every cycle. An MSHR becomes Complete at the end of
-the cycle in which its last part is accepted, and its fill is offered from
-the cycle after next at the earliest. The fill register is loaded only from
-the arbiter, so the acceptance of an inbound flit ends at the entry registers
-and never reaches the fill register or the pipe's fill grant.
+A fill can be offered in every cycle. When no Complete MSHR waits, an MSHR
+whose completion becomes whole in this cycle loads the fill register at once,
+so its fill is offered in the cycle after its last part arrives. When two
+MSHRs become whole in one cycle, the one completed by a data beat is loaded
+and the other goes through the arbiter.
 
 .. list-table:: Fill pass fields that the MSHR decides
    :header-rows: 1
