@@ -39,6 +39,16 @@ Missed targets
        RTL, before the port registers, the second filter request port, the 32 memory write slots and the sizing
        of ``rhn_flow`` by ``NumEntries``. A run of ``make synth VARIANT=dmt`` on the current RTL was
        stopped in technology mapping, unfinished, and the other synthesis targets were not run.
+   * - Cluster cache timing
+     - ``make synth BLOCK=l2`` maps ``rhn_l2_top`` at full size to 179,216 cells and 97 macros. Timed before
+       placement at the slow corner it has a worst slack of −8.47 ns against 2.78 ns. The failing paths start
+       at the read pointer of the RXDAT receive buffer, whose head feeds the MSHR acceptance, and 9.5 ns of
+       their delay is in three unbuffered nets of fanout 265 that select the 338-bit head. Their logic is 20
+       gates deep. The path from the pipe's P3 register through the request offer, the link arbiter and the
+       credit check into the TXREQ port register takes 0.87 ns (17 gates), and the fill register is reached
+       from the route registers and from the pipe in at most 1.16 ns. The worst input path (RXDAT route
+       decode) has 0.61 ns of slack inside the 40% of the period left to the cache. No placed or routed
+       figure exists yet.
    * - Retry fairness proof at full size
      - ``make formal`` proves retry fairness and the grant bound with 4+2 and 8+4 requesters only. With 16+4
        neither k-induction nor PDR closed within ten minutes on two cores. Formal proofs, section Retry
@@ -65,22 +75,20 @@ Failing tests
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
    * - l2_errors (``make test BLOCK=l2``)
-     - Fails on seed 4 and passes on seeds 1, 2, 3 and 5, which of them fail depending on the cycle in which
-       responses leave. The faults are in ``rhn_l2_req`` around IDs reused while live. When the cluster reuses
-       an ID in the cycle before that ID's response is on the port, the unit checks the ID a cycle after the
-       transfer, finds the slot already Free, keeps that request and drops the next one with the same ID,
-       which the specification accepts. On seed 4 a slot also takes a pass for a line that no request with
-       its ID named. With the check also counting the ID of the response on the port, the test passed on
-       seeds 1 to 5, but the second symptom has not been analysed.
-   * - l2_snoop_latency (``make test BLOCK=l2``)
-     - Fails on seeds 1 and 3 with no snoop measured, and passes on seeds 2, 4 and 5. The test measures a snoop
-       only when it reaches an idle cache, and on these seeds none of its snoops does. No measured snoop has
-       exceeded 8 cycles.
-   * - l2_reset_traffic (``make test BLOCK=l2``)
-     - Fails on seed 2. A SnpUnique of a line held in a WriteBackFull entry is answered SnpRespData/I_PD from
-       the entry, and a Comp with NDERR then frees the entry before the answer leaves. The RTL answer is the
-       one the specification gives for the order in which the snoop was performed. The reference model builds
-       its candidates when the answer leaves and no longer sees the entry.
+     - Fails on seeds 3 and 5 and passes on seeds 1, 2 and 4. The cluster reuses an ID in the cycle before that
+       ID's response is on the port. ``rhn_l2_req`` checks the ID a cycle after the transfer, finds the slot
+       already Free, keeps that request, which the specification drops, and drops the next one with the same
+       ID. With the check also counting the ID of the response on the port in that cycle, the test
+       passed on seeds 1 to 5. Which seeds fail depends on the cycle in which responses leave, and with the
+       fill and request issue one cycle later seed 4 failed instead, also in ``rhn_l2_req``.
+   * - l2_load_parks_on_retried_writeback (``make test BLOCK=l2``)
+     - Fails on seed 2 on the assertion SnoopedWriteBack of ``rhn_l2_wb``. A Comp with NDERR frees a
+       WriteBackFull entry in the P2 cycle of a snoop of its line, and the snoop branch of the pipe's decision
+       still answers from the entry, because it checks only whether the entry is spent and not whether it
+       was freed since the line compare.
+   * - l2_flush_under_snoops (``make test BLOCK=l2``)
+     - Fails on seed 5. At the end of the run the reference model still owes one victim of set 16. Not yet
+       analysed.
 
 Missing features and checks
 ---------------------------
@@ -110,10 +118,8 @@ Missing features and checks
        variant still retires a home read after its data, and its throughput target stays missed.
    * - Cluster cache
      - The eight units of ``rhn_l2_top`` are joined and run under the cache's top-level testbench and C
-       reference model (``make test BLOCK=l2``). The tests listed under Failing tests fail, so the hit and miss
-       latency, miss stream and hit-under-miss targets are missed or not measured, and the flush target at
-       full size is listed there until it has run. The mutants, full-size synthesis and layout of the cache
-       have not been run.
+       reference model (``make test BLOCK=l2``). The tests listed under Failing tests fail. The layout of the
+       cache has not been run.
    * - Cluster cache unit ports
      - Apart from the pipeline's unit testbench and the top-level tests, each unit was simulated only by its
        designer's own smoke testbench, which is not part of the repository.

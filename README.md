@@ -223,8 +223,9 @@ behavioural home and a C reference model written from the specification (`make t
 |---|---|---|
 | rumur message protocol model, two caches and the home on one line | no error, 785,766 states, 109 s of checking | make model |
 | rumur pipeline model, two lines, one way, one MSHR | no error, 898,754 states, 54 s of checking | make model |
-| misses to distinct lines against a home with a fixed 150-cycle round trip (target 0.192) | 0.199 fills a cycle on seed 1, 0.198 to 0.199 on seeds 1 to 5 | make test BLOCK=l2 TEST=l2_miss_stream |
-| unloaded Load miss, request to ReadShared on TXREQ (target 8) | 6 cycles on each of seeds 1 to 5 | make test BLOCK=l2 TEST=l2_miss_latency SEED=n |
+| misses to distinct lines against a home with a fixed 150-cycle round trip (target 0.192) | 0.201 fills a cycle on seed 1, 0.200 on seeds 2 to 5 | make test BLOCK=l2 TEST=l2_miss_stream |
+| unloaded Load miss, request to ReadShared on TXREQ (target 8) | 5 cycles on each of seeds 1 to 5 | make test BLOCK=l2 TEST=l2_miss_latency SEED=n |
+| full-size synthesis of `rhn_l2_top`, timed before placement at the slow corner (2.78 ns) | 179,216 cells and 97 macros, worst slack −8.47 ns from unbuffered fanout (Known issues, Cluster cache timing) | make synth BLOCK=l2 |
 
 ## Known issues
 
