@@ -39,6 +39,16 @@ Missed targets
        RTL, before the port registers, the second filter request port, the 32 memory write slots and the sizing
        of ``rhn_flow`` by ``NumEntries``. A run of ``make synth VARIANT=dmt`` on the current RTL was
        stopped in technology mapping, unfinished, and the other synthesis targets were not run.
+   * - Cluster cache timing
+     - ``make synth BLOCK=l2`` maps ``rhn_l2_top`` at full size to 179,216 cells and 97 macros. Timed before
+       placement at the slow corner it has a worst slack of −8.47 ns against 2.78 ns. The failing paths start
+       at the read pointer of the RXDAT receive buffer, whose head feeds the MSHR acceptance, and 9.5 ns of
+       their delay is in three unbuffered nets of fanout 265 that select the 338-bit head. Their logic is 20
+       gates deep. The path from the pipe's P3 register through the request offer, the link arbiter and the
+       credit check into the TXREQ port register takes 0.87 ns (17 gates), and the fill register is reached
+       from the route registers and from the pipe in at most 1.16 ns. The worst input path (RXDAT route
+       decode) has 0.61 ns of slack inside the 40% of the period left to the cache. No placed or routed
+       figure exists yet.
    * - Retry fairness proof at full size
      - ``make formal`` proves retry fairness and the grant bound with 4+2 and 8+4 requesters only. With 16+4
        neither k-induction nor PDR closed within ten minutes on two cores. Formal proofs, section Retry
@@ -65,10 +75,20 @@ Failing tests
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
    * - l2_errors (``make test BLOCK=l2``)
-     - Passes on seeds 1, 2, 4 and 5. On seed 3 a snoop of a line whose WriteBackFull is buffered is
-       answered SnpRespData_I_PD from the buffer, as the specification gives, and an error Comp frees the
-       entry four cycles later, before the answer leaves. The reference model no longer finds the entry when
-       it checks the answer.
+     - Fails on seeds 3 and 5 and passes on seeds 1, 2 and 4. The cluster reuses an ID in the cycle before that
+       ID's response is on the port. ``rhn_l2_req`` checks the ID a cycle after the transfer, finds the slot
+       already Free, keeps that request, which the specification drops, and drops the next one with the same
+       ID. With the check also counting the ID of the response on the port in that cycle, the test
+       passed on seeds 1 to 5. Which seeds fail depends on the cycle in which responses leave, and with the
+       fill and request issue one cycle later seed 4 failed instead, also in ``rhn_l2_req``.
+   * - l2_load_parks_on_retried_writeback (``make test BLOCK=l2``)
+     - Fails on seed 2 on the assertion SnoopedWriteBack of ``rhn_l2_wb``. A Comp with NDERR frees a
+       WriteBackFull entry in the P2 cycle of a snoop of its line, and the snoop branch of the pipe's decision
+       still answers from the entry, because it checks only whether the entry is spent and not whether it
+       was freed since the line compare.
+   * - l2_flush_under_snoops (``make test BLOCK=l2``)
+     - Fails on seed 5. At the end of the run the reference model still owes one victim of set 16. Not yet
+       analysed.
    * - l2_grant_before_retry_ack (``make test BLOCK=l2``)
      - Passes on seeds 1, 2, 3 and 5. On seed 4 a snoop invalidates a way, the next miss of the set takes that
        way without a victim, and a later miss of the set takes a valid victim. The reference model reports that victim as taken while
