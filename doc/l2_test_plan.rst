@@ -261,7 +261,9 @@ one transferred in an earlier cycle finds the slot in use and is dropped.
 The monitor therefore hands the model a cycle's response before its
 request. The victim way is not predicted: a WriteBackFull or Evict is
 checked to leave a set with no invalid way, from a line that is valid and
-not held, and a set may not be left owing a victim at the end. A
+not held, and a set may not be left owing a victim at the end. A victim can
+leave before the request of its miss, and its way then counts as reserved
+as long as a miss of the set is waiting for it. A
 MakeReadUnique sent after a snoop took the copy of its line is accepted as
 having lost its copy. During a flush the walk must not begin while a request
 or an MSHR is live, no request may be sent after it began, and every line

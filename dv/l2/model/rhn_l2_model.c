@@ -81,7 +81,7 @@ typedef struct {
 static l2m_cfg_t cfg;
 static int set_bits;
 static line_t *lines;
-static int *set_used, *set_owed, *set_ahead, *set_reserved;
+static int *set_used, *set_owed, *set_ahead, *set_reserved, *set_spare;
 static slot_t slots[L2M_SLOTS];
 static mshr_t mshrs[L2M_MSHRS];
 static wb_t wbs[L2M_WB];
@@ -212,11 +212,13 @@ void l2m_init(const l2m_cfg_t *config) {
   free(set_owed);
   free(set_ahead);
   free(set_reserved);
+  free(set_spare);
   lines = (line_t *)calloc(MAP_SIZE, sizeof(line_t));
   set_used = (int *)calloc((size_t)cfg.num_sets, sizeof(int));
   set_owed = (int *)calloc((size_t)cfg.num_sets, sizeof(int));
   set_ahead = (int *)calloc((size_t)cfg.num_sets, sizeof(int));
   set_reserved = (int *)calloc((size_t)cfg.num_sets, sizeof(int));
+  set_spare = (int *)calloc((size_t)cfg.num_sets, sizeof(int));
   errors = 0;
   memset(counts, 0, sizeof(counts));
   l2m_reset();
@@ -230,6 +232,7 @@ void l2m_reset(void) {
   memset(set_owed, 0, (size_t)cfg.num_sets * sizeof(int));
   memset(set_ahead, 0, (size_t)cfg.num_sets * sizeof(int));
   memset(set_reserved, 0, (size_t)cfg.num_sets * sizeof(int));
+  memset(set_spare, 0, (size_t)cfg.num_sets * sizeof(int));
   memset(slots, 0, sizeof(slots));
   memset(mshrs, 0, sizeof(mshrs));
   memset(wbs, 0, sizeof(wbs));
@@ -743,6 +746,12 @@ static void commit_snoop(snoop_t *snoop, const candidate_t *chosen, const candid
   if (answer->next_state == L2M_I && line->mshr < 0 && first_pending(line) >= 0 && slots[first_pending(line)].op == L2M_STORE &&
       (line->state == L2M_SC || line->state == L2M_SD))
     line->mru_possible = 1;
+
+  /* a miss of the set seen owing a victim may have taken this way instead, so its victim becomes optional */
+  if (answer->next_state == L2M_I && valid_state(line->state) && set_owed[set_of(line->addr)] > 0) {
+    set_owed[set_of(line->addr)]--;
+    set_spare[set_of(line->addr)]++;
+  }
   set_state(line, answer->next_state);
 }
 
@@ -970,7 +979,10 @@ static void txreq_mshr(const l2m_req_t *req) {
   line->hit_alt = 0;
   if (req->opcode == L2M_REQ_READ_SHARED || req->opcode == L2M_REQ_READ_UNIQUE || lost) {
     if (set_ahead[set] > 0) set_ahead[set]--;
-    else if (set_used[set] >= L2M_WAYS) set_owed[set]++;
+    else if (set_used[set] >= L2M_WAYS) {
+      set_owed[set]++;
+      trace("set %d owes a victim for line %llx", set, (unsigned long long)req->line);
+    }
     set_state(line, L2M_R);
   }
   trace("MSHR %d %#x line %llx", req->txn_id, req->opcode, (unsigned long long)req->line);
@@ -1038,7 +1050,9 @@ static void txreq_wb(const l2m_req_t *req) {
       walk_started = 1;
     } else if (!maintenance) {
       /* a victim that went ahead of its miss left its way in R, so that way is not free */
-      if (set_used[set] + set_ahead[set] < L2M_WAYS)
+      if (set_spare[set] > 0)
+        set_spare[set]--;
+      else if (set_used[set] + set_ahead[set] < L2M_WAYS)
         fail("victim line %llx taken while its set has an invalid way", (unsigned long long)req->line);
       else if (pending_misses_in_set(set, line) <= set_ahead[set])
         fail("victim line %llx taken with no miss of its set waiting", (unsigned long long)req->line);

@@ -511,7 +511,7 @@ static void copy_back(uint64_t line, int dbid, int resp, int beat, const uint8_t
 static void check_buffer_crossings(void) {
   uint8_t store[64], other[64];
   uint64_t line = 0x6000;
-  int txn, before, i;
+  int txn, before, i, j;
 
   /* a snoop that passed while the entry was live, answered after an error Comp freed it */
   buffered_writeback(line, store);
@@ -618,6 +618,30 @@ static void check_buffer_crossings(void) {
   send_req(64, L2M_REQ_EVICT, 64, 1, 0);
   send_req(65, L2M_REQ_EVICT, 2 * 64, 1, 0);
   expect(l2m_errors() > 0, "victims with no miss of their set waiting caught");
+
+  /* a snoop answered after the miss's ReadShared freed the way the miss took, or came after its pass */
+  for (j = 0; j < 2; j++) {
+    init();
+    for (i = 0; i < L2M_WAYS; i++) {
+      fill_line(other, i);
+      miss(i, L2M_LOAD, (uint64_t)(i + 1) * 64, i, L2M_RESP_SC, other, 0, NULL);
+    }
+    l2m_request(20, L2M_LOAD, 9 * 64, 0, NULL);
+    txn = snoop_arrive(64, L2M_SNP_UNIQUE);
+    send_req(8, L2M_REQ_READ_SHARED, 9 * 64, 1, 0);
+    snoop_answer(64, txn, 0, L2M_RESP_I, other);
+    if (j) {
+      send_req(64, L2M_REQ_EVICT, 2 * 64, 1, 0);
+      rsp_in(HOME(2 * 64), 64, L2M_RSP_COMP, 0, 0, 0, 0);
+    }
+    fill_line(other, 30);
+    dat_in(HOME(9 * 64), HOME(9 * 64), 8, L2M_DAT_COMP_DATA, 0, L2M_RESP_SC, 40, 0, other);
+    dat_in(HOME(9 * 64), HOME(9 * 64), 8, L2M_DAT_COMP_DATA, 0, L2M_RESP_SC, 40, 1, other);
+    l2m_response(20, 0, other);
+    compack(9 * 64, 40);
+    expect(l2m_errors() == 0 && l2m_final_check() == 0,
+           j ? "victim after a snoop that freed a way of its set" : "miss that took the way a snoop freed");
+  }
 }
 
 int main(void) {
