@@ -74,28 +74,12 @@ Failing tests
      - Misses its target, see Sustained throughput on axi.
    * - throughput_saturation (axi)
      - Misses the same target at saturation.
-   * - l2_errors (``make test BLOCK=l2``)
-     - Fails on seeds 3 and 5 and passes on seeds 1, 2 and 4. The cluster reuses an ID in the cycle before that
-       ID's response is on the port. ``rhn_l2_req`` checks the ID a cycle after the transfer, finds the slot
-       already Free, keeps that request, which the specification drops, and drops the next one with the same
-       ID. With the check also counting the ID of the response on the port in that cycle, the test
-       passed on seeds 1 to 5. Which seeds fail depends on the cycle in which responses leave, and with the
-       fill and request issue one cycle later seed 4 failed instead, also in ``rhn_l2_req``.
    * - l2_load_parks_on_retried_writeback (``make test BLOCK=l2``)
-     - Fails on seed 2 on the assertion SnoopedWriteBack of ``rhn_l2_wb``. A Comp with NDERR frees a
-       WriteBackFull entry in the P2 cycle of a snoop of its line, and the snoop branch of the pipe's decision
-       still answers from the entry, because it checks only whether the entry is spent and not whether it
-       was freed since the line compare.
-   * - l2_flush_under_snoops (``make test BLOCK=l2``)
-     - Fails on seed 5. At the end of the run the reference model still owes one victim of set 16. Not yet
-       analysed.
-   * - l2_grant_before_retry_ack (``make test BLOCK=l2``)
-     - Passes on seeds 1, 2, 3 and 5. On seed 4 a snoop invalidates a way, the next miss of the set takes that
-       way without a victim, and a later miss of the set takes a valid victim. The reference model reports that victim as taken while
-       the set had an invalid way, so it appears to keep counting the way that the first miss took.
-   * - l2_snoop_latency (``make test BLOCK=l2``)
-     - Passes on seeds 2 to 5 with 6 cycles at most. On seed 1 every snoop meets a live transaction or is
-       answered with data, so the test measures nothing and fails.
+     - Fails on seeds 1 to 5. At the end of each run the reference model still owes victims of the test's one
+       set, that is, it saw a ReadShared, ReadUnique or MakeReadUnique that had lost its copy sent into a full
+       set without a WriteBackFull or Evict of that set. Whether the cache or the model breaks the
+       specification (Victims, Errors) is not yet decided. The test passed on seed 1 before the MSHR request
+       was offered to TXREQ in its P3 cycle and the P5 line was registered.
 
 Missing features and checks
 ---------------------------

@@ -77,6 +77,13 @@ export POST_FINAL_REPORT_TCL = $(RHN_ROOT)/syn/signoff_report.tcl
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
+# The read data of a filter bank's four macros leaves each macro on the edge facing the others, so
+# a 2 um halo leaves too few tracks between them and global routing overflows there. The bank gets
+# 8 um channels.
+ifeq ($(RHN_UNIT),sf_bank)
+export MACRO_PLACE_HALO = 8 8
+endif
+
 # The register files of rhn_dbuf are placed by hand in two columns at the left and right edges of
 # a taller core. The columns cover those edges, so the pins go on the top and bottom edges.
 ifeq ($(RHN_UNIT),dbuf)
