@@ -1005,7 +1005,7 @@ rows sit on the flush path, which the random test never takes.
 Survivors
 ~~~~~~~~~
 
-c07 is proved equivalent, and c11 and c21 are equivalent by the argument given
+c07 and c21 are proved equivalent, and c11 is equivalent by the argument given
 below. The other eight rows need a test. The table gives the test proposed for
 each. None of them is written yet.
 
@@ -1087,7 +1087,12 @@ c21 lets ``rhn_l2_snoop`` take a slot whenever the pipeline grants the snoop
 source, without its own valid. The pipeline's arbiter grants a source only
 while that source's valid is high, so in the cache the two conditions are
 always equal. The unit alone is not equivalent, because there its grant is a
-free input.
+free input. ``prove.sh c21`` proves the implication with the Yosys ``sat``
+command on the whole cache at 64 sets, flattened, with every register, input
+and macro output free: with ``snp_valid`` low, ``snp_ready`` is never high. It
+took about a minute. The same check with ``snp_valid`` high finds a grant, as
+it must. EQY was tried on the whole cache first, and its partition step had
+not finished after 20 minutes.
 
 c11 sets the reset value of ``p4_valid_q`` in ``rhn_l2_data`` to 1. After
 reset the P4 stage then holds for one cycle a command with op ``L2DataNone``

@@ -18,8 +18,6 @@ else
 fi
 [[ -n ${file:-} ]] || { echo "prove: no row $id" >&2; exit 2; }
 
-# The proof is made on the smallest module that holds every reader of the changed net. c21 needs
-# the whole cache, because only the pipeline's arbiter ties the snoop grant to the snoop valid.
 case $id in
   c07 | control) top=rhn_l2_pipe_lookup; params= ;;
   c21) top=rhn_l2_top; params="-G NumSets=64" ;;
@@ -87,6 +85,34 @@ endmodule
 MACROS
 
 root=$(pwd)
+
+# c21 drops the snoop valid from the slot allocation, so it is equivalent when the pipeline grants
+# the snoop source only while the valid is high. EQY did not finish partitioning the whole cache,
+# so that implication is proved instead by SAT on the flattened cache, for every register state,
+# input and macro output. The same run with the valid high must find a grant, or the check is void.
+if [[ $id == c21 ]]; then
+  for check in "0 SUCCESS" "1 FAIL"; do
+    read -r valid expected <<< "$check"
+    cat > "$work/grant_$valid.ys" << SCRIPT
+read_slang -DSYNTHESIS -I$root/rtl --top $top $params $root/$work/macros.sv $(for f in $files; do echo -n "$root/$f "; done)
+hierarchy -top $top
+proc
+flatten
+memory_map
+opt_clean
+async2sync
+sat -ignore_unknown_cells -seq 1 -set snp_valid $valid -prove snp_ready 0 $top
+SCRIPT
+    yosys -q -l "$work/grant_$valid.log" -s "$work/grant_$valid.ys" > /dev/null 2>&1 || true
+    if ! grep -q "SAT proof finished - .*: $expected!" "$work/grant_$valid.log"; then
+      echo "prove: snoop grant with valid $valid did not end in $expected" >&2
+      exit 1
+    fi
+    echo "snoop grant with valid $valid: $expected"
+  done
+  exit 0
+fi
+
 cat > "$work/$id.eqy" << CONFIG
 [gold]
 read_slang -DSYNTHESIS -I$root/rtl --top $top $params $root/$work/macros.sv $(for f in $files; do echo -n "$root/$f "; done)
