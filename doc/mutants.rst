@@ -1089,8 +1089,8 @@ while that source's valid is high, so in the cache the two conditions are
 always equal. The unit alone is not equivalent, because there its grant is a
 free input. ``prove.sh c21`` proves the implication with the Yosys ``sat``
 command on the whole cache at 64 sets, flattened, with every register, input
-and macro output free: with ``snp_valid`` low, ``snp_ready`` is never high. It
-took about a minute. The same check with ``snp_valid`` high finds a grant, as
+and macro output free: with ``snp_valid`` low, ``snp_ready`` is never high. The
+proof took about 30 seconds. The same check with ``snp_valid`` high finds a grant, as
 it must. EQY was tried on the whole cache first, and its partition step had
 not finished after 20 minutes.
 
