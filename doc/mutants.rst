@@ -1005,8 +1005,8 @@ rows sit on the flush path, which the random test never takes.
 Survivors
 ~~~~~~~~~
 
-c07 and c21 are proved equivalent, and c11 is equivalent by the argument given
-below. The other eight rows need a test. The table gives the test proposed for
+c07, c11 and c21 are proved equivalent as described below. The other eight
+rows need a test. The table gives the test proposed for
 each. None of them is written yet.
 
 .. list-table::
@@ -1100,6 +1100,14 @@ and destination ``L2DstNone``, which reads and writes nothing and reaches no
 output. The only lasting change is that the P5 line and mask registers, which
 have no reset, take a known value. They are read only under a valid P5 command
 with a destination, which always loads them first. EQY cannot state an
-equivalence that holds from reset, and a miter of ``rhn_l2_data`` holds the
-data array, so this row is not proved. It is a candidate for one of the two
-waivers of the table.
+equivalence that holds from reset, so ``prove.sh c11`` builds a miter of its
+own. Two copies of ``rhn_l2_data`` at 64 sets, one with the row applied, have
+their data array cut out into ports (``mutants/equiv/l2/c11/cut.py``), so both
+read the same array data and every array input is compared.
+``mutants/equiv/l2/c11/miter.sv`` places them on the same inputs, asserts reset
+in the first cycle and leaves it free afterwards. Every valid output must be
+equal, each payload while its valid is high, the array request always, and the
+row, write enable and write data while they are used. Registers without a
+reset start free and independent in each copy. SymbiYosys with ``abc pdr``
+proves the miter unbounded in about two minutes. The same miter fails within
+four cycles for a copy that holds ``p4_valid_q`` once it is set.

@@ -18,6 +18,49 @@ else
 fi
 [[ -n ${file:-} ]] || { echo "prove: no row $id" >&2; exit 2; }
 
+# c11 changes a reset value, which EQY cannot judge because it does not start from reset. The data
+# unit, with its array cut out into shared ports, is proved instead on a miter by SymbiYosys
+# (abc pdr), reset in the first cycle and free afterwards. A copy that holds P4 valid once set
+# must fail the same miter.
+if [[ $id == c11 ]]; then
+  rm -rf "$work"
+  mkdir -p "$work"
+  cut=mutants/equiv/l2/c11/cut.py
+  python3 "$cut" rtl/rhn_l2_data.sv rhn_l2_data_gold "$work/gold.sv"
+  python3 "$cut" rtl/rhn_l2_data.sv rhn_l2_data_gate "$work/gate.sv" "$old" "$new"
+  python3 "$cut" rtl/rhn_l2_data.sv rhn_l2_data_gate "$work/control.sv" \
+    "p4_valid_q <= data_cmd_valid_i;" "p4_valid_q <= data_cmd_valid_i || p4_valid_q;"
+  cp mutants/equiv/l2/c11/miter.sv "$work/"
+  root=$(pwd)
+  cat > "$work/c11.sby" << CONFIG
+[tasks]
+prove
+control
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS -I$root/rtl --top rhn_l2_data_miter $root/rtl/rhn_pkg.sv $root/rtl/rhn_l2_pkg.sv gold.sv gate.sv miter.sv
+prep -top rhn_l2_data_miter
+
+[files]
+gold.sv
+miter.sv
+prove: gate.sv
+control: gate.sv control.sv
+CONFIG
+  (cd "$work" && sby -f c11.sby prove > prove.log 2>&1) || true
+  (cd "$work" && sby -f c11.sby control > control.log 2>&1) || true
+  grep -q "DONE (PASS" "$work/prove.log" || { echo "prove: c11 miter not proved, see $work/prove.log" >&2; exit 1; }
+  grep -q "DONE (FAIL" "$work/control.log" || { echo "prove: c11 control did not fail, see $work/control.log" >&2; exit 1; }
+  echo "c11: miter proved, control fails"
+  exit 0
+fi
+
 case $id in
   c07 | control) top=rhn_l2_pipe_lookup; params= ;;
   c21) top=rhn_l2_top; params="-G NumSets=64" ;;
