@@ -768,11 +768,14 @@ run it yet.
 Results
 ~~~~~~~
 
-``make mutants BLOCK=l2 JOBS=2`` took 331 seconds on the project machine with
-other jobs running, of which 208 went to the build of the testbench. Each base
-run took 1 to 2 seconds, and each mutant run 1 to 3 seconds, except c14 and c15 (64
-and 65 seconds to the drain watchdog) and c28 (40 seconds to the flush
-watchdog). Nineteen rows were killed and eleven survived.
+``make mutants BLOCK=l2 JOBS=2`` was run three times from an empty build
+folder on the project machine, which other jobs kept at a load of 14 to 17. It
+took 331, 147 and 179 seconds, of which the build of the testbench took 208, 58
+and 104 seconds. Each base run took 1 to 2 seconds and each mutant run 1 to 3
+seconds, except c14 and c15 (43 to 65 seconds to the drain watchdog) and c28
+(30 to 40 seconds to the flush watchdog). Nineteen rows were killed and eleven
+survived. Of the survivors, c07, c11 and c21 are equivalent, and the run ends
+with eight unwaived survivors, so ``make mutants BLOCK=l2`` fails.
 
 .. list-table::
    :header-rows: 1
@@ -832,7 +835,7 @@ watchdog). Nineteen rows were killed and eleven survived.
      - ``lookup_o              = '0;``
      - ``lookup_o              = '1;``
      - l2_random
-     - survived
+     - survived, equivalent
      - none
    * - c08
      - ``rhn_l2_pipe.sv``
@@ -860,7 +863,7 @@ watchdog). Nineteen rows were killed and eleven survived.
      - ``p4_valid_q <= 1'b0;``
      - ``p4_valid_q <= 1'b1;``
      - l2_random
-     - survived
+     - survived, equivalent
      - none
    * - c12
      - ``rhn_l2_mshr.sv``
@@ -930,7 +933,7 @@ watchdog). Nineteen rows were killed and eleven survived.
      - ``assign alloc = snp_valid_o && snp_ready_i;``
      - ``assign alloc = snp_ready_i;``
      - l2_snoop_any_time
-     - survived
+     - survived, equivalent
      - none
    * - c22
      - ``rhn_l2_snoop.sv``
