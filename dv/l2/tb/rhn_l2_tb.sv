@@ -10,6 +10,7 @@ module rhn_l2_tb;
   localparam longint Watchdog = 200000;
 
   localparam logic [11:0] RegStatus = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
   localparam logic [11:0] RegFlush = 12'h00c;
   localparam logic [11:0] RegIrqStatus = 12'h044;
   localparam logic [11:0] RegErrStatus = 12'h050;
@@ -67,6 +68,8 @@ module rhn_l2_tb;
     .rxsnp_crd_o(bus.rxsnp_crd)
   );
 
+  rhn_l2_tb_sva checks (.bus(bus));
+
   rhn_l2_knobs knobs;
   rhn_l2_random rng;
   rhn_l2_home home;
@@ -77,6 +80,7 @@ module rhn_l2_tb;
 
   // credits held by each side
   int txreq_held, txrsp_held, txdat_held;
+  bit link_up;
   int rxrsp_credits, rxdat_credits, rxsnp_credits;
 
   // what the testbench drives this cycle, reported when it is on the port
@@ -89,6 +93,9 @@ module rhn_l2_tb;
 
   // measurements
   int hit_latency_max, miss_latency_max, snoop_latency_max;
+  int miss_latency_alone;
+  longint miss_latency_cycle;
+  longint victim_sent_at = -1;
   bit hit_measured[L2NumSlots];
   longint miss_offered[longint];
   longint snoop_offered[int];
@@ -98,7 +105,11 @@ module rhn_l2_tb;
   longint window_first, window_last;
   longint flush_started, flush_cycles;
   bit flushed;
+  bit flushing;
   bit traffic_on;
+  int tb_counts[int];
+  real hit_rate_alone, hit_rate_under_misses;
+  int misses_left;
 
   function automatic void fail(string message);
     failures++;
@@ -148,9 +159,14 @@ module rhn_l2_tb;
       home.on_txreq(flit, cycle);
       if (miss_offered.exists(line)) begin
         int latency = int'(cycle - miss_offered[line]);
-        if (latency > miss_latency_max) miss_latency_max = latency;
+        if (latency > miss_latency_max) begin
+          miss_latency_max = latency;
+          miss_latency_cycle = cycle;
+        end
+        if (victim_sent_at < miss_offered[line] && latency > miss_latency_alone) miss_latency_alone = latency;
         miss_offered.delete(line);
       end
+      if (flit.opcode inside {ReqWriteBackFull, ReqEvict}) victim_sent_at = cycle;
     end
     if (bus.cb.txdat_valid) begin
       dat_flit_t flit = bus.cb.txdat_flit;
@@ -189,12 +205,14 @@ module rhn_l2_tb;
     end
 
     // inputs that were on the port in this cycle
+    // latencies are measured only on a cache with nothing else to do, taking the request in its first cycle
     if (req_on && bus.cb.req_ready) begin
+      bit unloaded = rhn_l2_dpi_live() == 0 && home.idle() && cycle == cluster.offered_at[req_now.id];
       rhn_l2_dpi_request(int'(req_now.id), int'(req_now.op), longint'(req_now.addr), longint'(req_now.be),
                          req_now.data);
       cluster.accepted(req_now);
-      hit_measured[req_now.id] = cluster.alone(req_now);
-      if (req_now.op == L2OpLoad && rhn_l2_dpi_line_state(longint'(req_now.addr)) == 0 && cluster.alone(req_now))
+      hit_measured[req_now.id] = unloaded;
+      if (req_now.op == L2OpLoad && rhn_l2_dpi_line_state(longint'(req_now.addr)) == 0 && unloaded)
         miss_offered[longint'(req_now.addr)] = cluster.offered_at[req_now.id];
       req_on = 0;
     end
@@ -209,10 +227,10 @@ module rhn_l2_tb;
       if (window_open && rxdat_now.data_id == 1) window_fills++;
     end
     if (rxsnp_on) begin
+      if (rhn_l2_dpi_live() == 0) snoop_offered[int'(rxsnp_now.txn_id)] = cycle;
       rhn_l2_dpi_snp(int'(rxsnp_now.tgt_id), int'(rxsnp_now.src_id), int'(rxsnp_now.txn_id),
                      int'(rxsnp_now.fwd_nid), int'(rxsnp_now.fwd_txn_id), int'(rxsnp_now.opcode),
                      longint'(rxsnp_now.addr));
-      snoop_offered[int'(rxsnp_now.txn_id)] = cycle;
     end
 
     if (bus.cb.rxrsp_crd) rxrsp_credits++;
@@ -235,13 +253,13 @@ module rhn_l2_tb;
     dat_flit_t dat_flit;
     snp_flit_t snp_flit;
 
-    home.active = traffic_on;
+    home.active = traffic_on || (flushing && knobs.flush_snoops);
     home.step(cycle);
 
     bus.cb.txreq_crd <= 1'b0;
     bus.cb.txrsp_crd <= 1'b0;
     bus.cb.txdat_crd <= 1'b0;
-    if (bus.cb.link_up_out) begin
+    if (bus.cb.link_up_out && link_up) begin
       if (txreq_held < TxCredits && rng.chance(knobs.tx_credit_pct)) begin
         bus.cb.txreq_crd <= 1'b1;
         txreq_held++;
@@ -295,8 +313,13 @@ module rhn_l2_tb;
     drive();
   endtask
 
+  // credit pulses stop with the link, because the cache counts one credit for every cycle a pulse is high
   task automatic reset_cache(bit offer_first_cycle);
+    link_up = 0;
     bus.cb.rst_ni <= 1'b0;
+    bus.cb.txreq_crd <= 1'b0;
+    bus.cb.txrsp_crd <= 1'b0;
+    bus.cb.txdat_crd <= 1'b0;
     bus.cb.req_valid <= 1'b0;
     bus.cb.rxrsp_valid <= 1'b0;
     bus.cb.rxdat_valid <= 1'b0;
@@ -340,14 +363,35 @@ module rhn_l2_tb;
       bus.cb.req <= early;
       bus.cb.rxsnp_valid <= 1'b1;
       bus.cb.rxsnp_flit <= early_snoop;
+      bus.cb.psel <= 1'b1;
+      bus.cb.penable <= 1'b0;
+      bus.cb.pwrite <= 1'b0;
+      bus.cb.paddr <= RegCtrl;
       @(bus.cb);
       if (bus.cb.req_ready) fail("request taken in the first cycle after reset");
       bus.cb.req_valid <= 1'b0;
       bus.cb.rxsnp_valid <= 1'b0;
+      tb_counts[TbFirstCycleOffers]++;
     end
 
+    // credits given while the link comes up are counted by the monitor
     bus.cb.link_up_in <= 1'b1;
-    repeat (8) @(bus.cb);
+    link_up = 1;
+
+    // the APB read set up in the first cycle returns the reset value of RHN_L2_CTRL
+    if (offer_first_cycle) begin
+      bus.cb.penable <= 1'b1;
+      for (int wait_cycles = 0; wait_cycles < 64; wait_cycles++) begin
+        cycle_once();
+        if (bus.cb.pready) break;
+      end
+      if (!bus.cb.pready || bus.cb.pslverr || bus.cb.prdata != 0)
+        fail($sformatf("APB read of RHN_L2_CTRL from the first cycle after reset: ready %b error %b data %h",
+                       bus.cb.pready, bus.cb.pslverr, bus.cb.prdata));
+      bus.cb.psel <= 1'b0;
+      bus.cb.penable <= 1'b0;
+    end
+    repeat (8) cycle_once();
     if (!bus.cb.link_up_out) fail("link_up_o is low four cycles after reset");
   endtask
 
@@ -355,6 +399,7 @@ module rhn_l2_tb;
     logic [31:0] status;
     rhn_l2_dpi_flush_start();
     flushed = 1;
+    flushing = 1;
     flush_started = cycle;
     apb_write(RegFlush, 32'h1);
     do begin
@@ -362,6 +407,7 @@ module rhn_l2_tb;
       apb_read(RegStatus, status);
     end while (status[1] && cycle - flush_started < Watchdog);
     flush_cycles = cycle - flush_started;
+    flushing = 0;
     if (status[1]) fail("flush never ended");
     rhn_l2_dpi_flush_done();
     apb_read(RegIrqStatus, status);
@@ -374,6 +420,51 @@ module rhn_l2_tb;
     traffic_on = 0;
     while ((!cluster.idle() || !home.idle() || rhn_l2_dpi_live() != 0) && cycle - start < Watchdog) cycle_once();
     if (cycle - start >= Watchdog) fail("traffic did not drain");
+  endtask
+
+  // scripted Loads, measured from the first to the last response
+  task automatic run_loads(longint lines[$], output real rate);
+    longint start = cycle;
+    foreach (lines[i]) begin
+      l2_req_t req = '0;
+      req.op = L2OpLoad;
+      req.addr = line_addr_t'(lines[i]);
+      cluster.script.push_back(req);
+    end
+    window_responses = 0;
+    window_open = 1;
+    while ((cluster.script.size() != 0 || window_responses < lines.size()) && cycle - start < Watchdog) cycle_once();
+    window_open = 0;
+    rate = window_responses > 1 ? real'(window_responses - 1) / real'(window_last - window_first) : 0.0;
+  endtask
+
+  // hits to one line of every set, alone and then behind 32 misses that the home holds back
+  task automatic measure_hit_under_miss();
+    longint hit_lines[$];
+    longint miss_lines[$];
+    longint start;
+    real unused;
+    cluster.scripted = 1;
+    for (int set = 0; set < NumSets; set++) hit_lines.push_back(longint'(NumSets) + longint'(set));
+    run_loads(hit_lines, unused);
+    hit_lines.delete();
+    for (int i = 0; i < 8 * NumSets; i++) hit_lines.push_back(longint'(NumSets) + longint'(i % NumSets));
+    run_loads(hit_lines, hit_rate_alone);
+
+    knobs.delay_min = 4000;
+    knobs.delay_max = 4000;
+    for (int i = 0; i < L2NumMshrs; i++) begin
+      l2_req_t req = '0;
+      req.op = L2OpLoad;
+      req.addr = line_addr_t'(longint'((2 + i / NumSets) * NumSets + i % NumSets));
+      cluster.script.push_back(req);
+    end
+    start = cycle;
+    while (rhn_l2_dpi_mshrs_live() < L2NumMshrs && cycle - start < Watchdog) cycle_once();
+    run_loads(hit_lines, hit_rate_under_misses);
+    misses_left = rhn_l2_dpi_mshrs_live();
+    cluster.scripted = 0;
+    knobs.requests = 0;
   endtask
 
   // the error log must hold exactly what the model predicts
@@ -423,13 +514,48 @@ module rhn_l2_tb;
       fail($sformatf("RHN_L2_STATUS %h after the traffic drained", status));
   endtask
 
+  function automatic int event_count(int event_id);
+    if (event_id < NumEvents) return rhn_l2_dpi_count(event_id);
+    return tb_counts.exists(event_id) ? tb_counts[event_id] : 0;
+  endfunction
+
+  function automatic string event_name(int event_id);
+    if (event_id < NumEvents) return EventNames[event_id];
+    return event_id == TbResetsInTraffic ? "resets_in_traffic" : "first_cycle_offers";
+  endfunction
+
+  function automatic void print_summary();
+    string line = "summary:";
+    for (int i = 0; i <= TbFirstCycleOffers; i++) line = {line, $sformatf(" %s %0d", event_name(i), event_count(i))};
+    $display("%s outside_rules %0d injected_errors %0d", line, home.outside_rules, home.injected_errors);
+  endfunction
+
+  // a directed test fails unless its summary shows that its situation happened
+  function automatic void check_needs();
+    foreach (knobs.need[i])
+      if (event_count(i) < knobs.need[i])
+        fail($sformatf("%s is %0d, the test needs at least %0d", event_name(i), event_count(i), knobs.need[i]));
+  endfunction
+
   task automatic check_targets();
     real rate;
     case (test_name)
-      "l2_hit_latency": if (hit_latency_max > HitLatencyMax) fail($sformatf("hit latency %0d", hit_latency_max));
-      "l2_miss_latency": if (miss_latency_max > MissLatencyMax) fail($sformatf("miss latency %0d", miss_latency_max));
-      "l2_snoop_latency":
-      if (snoop_latency_max > SnoopLatencyMax) fail($sformatf("snoop latency %0d", snoop_latency_max));
+      "l2_hit_latency": begin
+        $display("l2_hit_latency: %0d cycles at most", hit_latency_max);
+        if (hit_latency_max > HitLatencyMax) fail($sformatf("hit latency %0d", hit_latency_max));
+        if (hit_latency_max == 0) fail("no unloaded hit was measured");
+      end
+      "l2_miss_latency": begin
+        $display("l2_miss_latency: %0d cycles at most (request on TXREQ in cycle %0d), %0d where no WriteBackFull or Evict went first",
+                 miss_latency_max, miss_latency_cycle, miss_latency_alone);
+        if (miss_latency_max > MissLatencyMax) fail($sformatf("miss latency %0d", miss_latency_max));
+        if (miss_latency_max == 0) fail("no unloaded miss was measured");
+      end
+      "l2_snoop_latency": begin
+        $display("l2_snoop_latency: %0d cycles at most", snoop_latency_max);
+        if (snoop_latency_max > SnoopLatencyMax) fail($sformatf("snoop latency %0d", snoop_latency_max));
+        if (snoop_latency_max == 0) fail("no unloaded snoop was measured");
+      end
       "l2_hit_rate": begin
         rate = real'(window_responses - 1) / real'(window_last - window_first);
         $display("l2_hit_rate: %0.3f responses a cycle", rate);
@@ -444,6 +570,12 @@ module rhn_l2_tb;
         rate = real'(window_fills) / real'(window_last - window_start);
         $display("l2_miss_stream: %0.3f fills a cycle", rate);
         if (rate < MissStreamFills) fail("miss stream below target");
+      end
+      "l2_hit_under_miss": begin
+        $display("l2_hit_under_miss: %0.3f hits a cycle alone, %0.3f with 32 misses outstanding, ratio %0.3f",
+                 hit_rate_alone, hit_rate_under_misses, hit_rate_under_misses / hit_rate_alone);
+        if (misses_left != L2NumMshrs) fail($sformatf("%0d misses left outstanding at the end of the window", misses_left));
+        if (hit_rate_under_misses < HitUnderMissRatio * hit_rate_alone) fail("hit rate under misses below target");
       end
       "l2_flush_full": begin
         $display("l2_flush_full: %0d cycles", flush_cycles);
@@ -463,10 +595,6 @@ module rhn_l2_tb;
       $display("FAIL %s: unknown test", test_name);
       $finish;
     end
-    if (test_name == "l2_hit_under_miss") begin
-      $display("FAIL %s: the measurement of hits under 32 misses is not written yet", test_name);
-      $finish;
-    end
     rng = new(seed);
     home = new(knobs, rng, ClusterId, NumSets);
     cluster = new(knobs, rng, home);
@@ -476,19 +604,23 @@ module rhn_l2_tb;
     reset_cache(test_name == "l2_first_cycle_after_reset");
     if (test_name == "l2_register_reset_values") check_reset_values();
     traffic_on = 1;
+    if (test_name == "l2_hit_under_miss") measure_hit_under_miss();
     while (cluster.issued < knobs.requests && cycle < Watchdog * 4) begin
       cycle_once();
       if (!window_open && window_start < 0 && cluster.issued >= knobs.requests / 4) begin
         window_start = cycle;
         window_open = 1;
       end
-      if (knobs.flush_at >= 0 && cluster.issued >= knobs.flush_at && !flushed) begin
+      if (knobs.flush_at >= 0 && cluster.issued >= knobs.flush_at && !flushed &&
+          (!knobs.flush_on_make_read_unique || rhn_l2_dpi_mshrs_live_opcode(int'(ReqMakeReadUnique)) > 0)) begin
         traffic_on = 0;
         flush();
         traffic_on = 1;
       end
       if (resets_done < knobs.resets && cluster.issued >= (resets_done + 1) * knobs.requests / (knobs.resets + 1)) begin
         resets_done++;
+        if (rhn_l2_dpi_live() > 0) tb_counts[TbResetsInTraffic]++;
+        apb_write(RegCtrl, 32'h1);
         reset_cache(1);
       end
     end
@@ -499,13 +631,9 @@ module rhn_l2_tb;
     check_idle();
     check_error_log();
     check_targets();
-    failures += rhn_l2_dpi_final_check() + home.failures;
-    $display("hits %0d fills %0d error fills %0d snoops %0d forwarded %0d buffered %0d victims %0d retries %0d early grants %0d lost copies %0d reordered %0d outside rules %0d injected errors %0d",
-             rhn_l2_dpi_count(EvHit), rhn_l2_dpi_count(EvFill), rhn_l2_dpi_count(EvErrorFill),
-             rhn_l2_dpi_count(EvSnoop), rhn_l2_dpi_count(EvSnoopFwd), rhn_l2_dpi_count(EvSnoopWb),
-             rhn_l2_dpi_count(EvVictim), rhn_l2_dpi_count(EvRetry), rhn_l2_dpi_count(EvEarlyGrant),
-             rhn_l2_dpi_count(EvMruLost), rhn_l2_dpi_count(EvSnoopReorder), home.outside_rules,
-             home.injected_errors);
+    failures += rhn_l2_dpi_final_check() + home.failures + checks.failures;
+    print_summary();
+    check_needs();
     if (failures == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, failures);
     $finish;
