@@ -768,12 +768,15 @@ run it yet.
 Results
 ~~~~~~~
 
-``make mutants BLOCK=l2 JOBS=2`` was run three times from an empty build
-folder on the project machine, which other jobs kept at a load of 14 to 17. It
-took 331, 147 and 179 seconds, of which the build of the testbench took 208, 58
-and 104 seconds. Each base run took 1 to 2 seconds and each mutant run 1 to 3
-seconds, except c14 and c15 (43 to 65 seconds to the drain watchdog) and c28
-(30 to 40 seconds to the flush watchdog). Nineteen rows were killed and eleven
+``make mutants BLOCK=l2 JOBS=2`` was run four times from an empty build folder
+on the project machine, which other jobs kept at a load of 14 to 17. It took
+331, 147, 179 and 207 seconds, of which the build of the testbench took 208,
+58, 104 and 115 seconds. Each base run took 1 to 2 seconds and each mutant run
+1 to 3 seconds, except c14 and c15 (43 to 65 seconds to the drain watchdog) and
+c28 (30 to 40 seconds to the flush watchdog). The first three runs were made
+before the request table's new P0 path and the directed cache tests landed, and
+the last one after. Every row had the same result in all four, and the table
+gives the first failures of the last run. Nineteen rows were killed and eleven
 survived. Of the survivors, c07, c11 and c21 are equivalent, and the run ends
 with eight unwaived survivors, so ``make mutants BLOCK=l2`` fails.
 
@@ -801,7 +804,7 @@ with eight unwaived survivors, so ``make mutants BLOCK=l2`` fails.
      - ``assign done_mask = outcome_done ? L2NumSlots'(1) << outcome_i.slot : '1;``
      - l2_random
      - killed
-     - model: response for ID 3 ahead of ID 29, accepted earlier
+     - model: TXREQ opcode other than the predicted one
    * - c03
      - ``rhn_l2_req.sv``
      - ``err_q.node   <= ClusterId;``
@@ -822,7 +825,7 @@ with eight unwaived survivors, so ``make mutants BLOCK=l2`` fails.
      - ``cmd.src = (fill.op != L2OpStore) ? L2SrcFillStore : L2SrcFill;``
      - l2_random
      - killed
-     - model: CopyBackWrData data differs from the line
+     - model: Load returned data other than the latest
    * - c06
      - ``rhn_l2_pipe.sv``
      - ``if (lookup.mshr_hit || lookup.wb_hit) begin``
@@ -857,7 +860,7 @@ with eight unwaived survivors, so ``make mutants BLOCK=l2`` fails.
      - ``p4_valid_q <= p4_valid_q;``
      - l2_random
      - killed
-     - model: request answered in the wrong state
+     - model: CopyBackWrData data differs from the line
    * - c11
      - ``rhn_l2_data.sv``
      - ``p4_valid_q <= 1'b0;``
@@ -941,7 +944,7 @@ with eight unwaived survivors, so ``make mutants BLOCK=l2`` fails.
      - ``rsp_sent_q <= rsp_sent_q;``
      - l2_snoop_any_time
      - killed
-     - model: snoop response does not fit its answer
+     - model: snoop answered twice
    * - c23
      - ``rhn_l2_snoop.sv``
      - ``txdat_o.data = line[beat_q];``
