@@ -1002,11 +1002,12 @@ with eight unwaived survivors, so ``make mutants BLOCK=l2`` fails.
      - killed
      - testbench: APB access never completed
 
-Every survivor was also run against each of the 15 cache tests that pass on
-the 64-set build. Only c04 and c29 fail one of them: the flush test
-``l2_flush_waits_for_outstanding_miss`` stops c04 at the assertion
-``VictimWriteBack`` of ``rhn_l2_wb`` and c29 at its check of FLUSH_DONE. Both
-rows sit on the flush path, which the random test never takes.
+Every survivor was also run against each of the 28 cache tests that pass on
+the 64-set build. Only c04 and c29 fail any of them. The three flush tests
+(``l2_flush_waits_for_outstanding_miss``, ``l2_flush_under_snoops`` and
+``l2_flush_with_make_read_unique``) stop c04 at the assertion
+``VictimWriteBack`` of ``rhn_l2_wb`` and c29 at their check of FLUSH_DONE.
+Both rows sit on the flush path, which the random test never takes.
 
 Survivors
 ~~~~~~~~~
@@ -1033,15 +1034,16 @@ each. None of them is written yet.
    * - c04
      - A dirty line of the flush walk is read towards the buffer even when no
        buffer entry was free. The random test never flushes.
-     - ``l2_flush_waits_for_outstanding_miss`` kills it and can be named as
-       the row's further test.
+     - The flush tests kill it, and ``l2_flush_waits_for_outstanding_miss``
+       can be named as the row's further test.
    * - c06
      - A request that parks on an MSHR is taken as one that may write its tag
        bank in P3, so a pass to the same bank waits a cycle in P0. Only the
        rate changes.
      - Hits to distinct sets, one a cycle, in which every fourth request is a
-       Load of a line with an outstanding miss and the next pass uses the same
-       tag bank. The hits must keep one response a cycle.
+       Load of a line with an outstanding miss and the pass two cycles later
+       uses the same tag bank. The hits must keep one response a cycle.
+       ``l2_hit_under_miss`` does not place its passes this way.
    * - c17
      - A second RetryAck to a buffer entry that was refused and not yet resent
        is accepted instead of being logged and dropped. The behavioural home
@@ -1074,8 +1076,8 @@ each. None of them is written yet.
        IDLE. Every SnpResp and CopyBackWrData must have reached the home.
    * - c29
      - FLUSH_DONE is never set. The random test never flushes.
-     - ``l2_flush_waits_for_outstanding_miss`` kills it and can be named as
-       the row's further test.
+     - The flush tests kill it, and ``l2_flush_waits_for_outstanding_miss``
+       can be named as the row's further test.
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
