@@ -754,8 +754,8 @@ and its top-level tests passed. Every row is caught by a top-level test of the
 cache (``make test BLOCK=l2 TEST=<name> SEED=1``). The random test mixes every
 request, completion path, retry order and snoop, and is named for every unit
 except two. Snoops get ``l2_snoop_any_time``, and the flush walker
-(``rhn_l2_cfg_walk``) gets ``l2_flush_waits_for_outstanding_miss``, the only
-test on the 64-set build that flushes.
+(``rhn_l2_cfg_walk``) gets ``l2_flush_waits_for_outstanding_miss``, which was
+the only test on the 64-set build that flushed when the rows were drawn.
 
 ``make mutants BLOCK=l2`` runs the table alone, in ``build/mutants_l2``. The
 cache testbench is built once from the schema copy at 64 sets, and a run

@@ -71,8 +71,7 @@ case $BLOCK in
     )
 
     # The random test mixes every request, completion path, retry order and snoop. Snoops get the
-    # test that sends them at any time, and the flush walker the one test that flushes on the
-    # 64-set build.
+    # test that sends them at any time, and the flush walker a flush test on the 64-set build.
     declare -A TESTS=(
       [l2_req]="make test BLOCK=l2 TEST=l2_random SEED=1"
       [l2_pipe]="make test BLOCK=l2 TEST=l2_random SEED=1"
