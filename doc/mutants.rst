@@ -754,8 +754,8 @@ and its top-level tests passed. Every row is caught by a top-level test of the
 cache (``make test BLOCK=l2 TEST=<name> SEED=1``). The random test mixes every
 request, completion path, retry order and snoop, and is named for every unit
 except two. Snoops get ``l2_snoop_any_time``, and the flush walker
-(``rhn_l2_cfg_walk``) gets ``l2_flush_waits_for_outstanding_miss``, the only
-test on the 64-set build that flushes.
+(``rhn_l2_cfg_walk``) gets ``l2_flush_waits_for_outstanding_miss``, which was
+the only test on the 64-set build that flushed when the rows were drawn.
 
 ``make mutants BLOCK=l2`` runs the table alone, in ``build/mutants_l2``. The
 cache testbench is built once from the schema copy at 64 sets, and a run
@@ -768,11 +768,17 @@ run it yet.
 Results
 ~~~~~~~
 
-``make mutants BLOCK=l2 JOBS=2`` took 331 seconds on the project machine with
-other jobs running, of which 208 went to the build of the testbench. Each base
-run took 1 to 2 seconds, and each mutant run 1 to 3 seconds, except c14 and c15 (64
-and 65 seconds to the drain watchdog) and c28 (40 seconds to the flush
-watchdog). Nineteen rows were killed and eleven survived.
+``make mutants BLOCK=l2 JOBS=2`` was run four times from an empty build folder
+on the project machine, which other jobs kept at a load of 14 to 17. It took
+331, 147, 179 and 207 seconds, of which the build of the testbench took 208,
+58, 104 and 115 seconds. Each base run took 1 to 2 seconds and each mutant run
+1 to 3 seconds, except c14 and c15 (43 to 65 seconds to the drain watchdog) and
+c28 (30 to 40 seconds to the flush watchdog). The first three runs were made
+before the request table's new P0 path and the directed cache tests landed, and
+the last one after. Every row had the same result in all four, and the table
+gives the first failures of the last run. Nineteen rows were killed and eleven
+survived. Of the survivors, c07, c11 and c21 are equivalent, and the run ends
+with eight unwaived survivors, so ``make mutants BLOCK=l2`` fails.
 
 .. list-table::
    :header-rows: 1
@@ -798,7 +804,7 @@ watchdog). Nineteen rows were killed and eleven survived.
      - ``assign done_mask = outcome_done ? L2NumSlots'(1) << outcome_i.slot : '1;``
      - l2_random
      - killed
-     - model: response for ID 3 ahead of ID 29, accepted earlier
+     - model: TXREQ opcode other than the predicted one
    * - c03
      - ``rhn_l2_req.sv``
      - ``err_q.node   <= ClusterId;``
@@ -819,7 +825,7 @@ watchdog). Nineteen rows were killed and eleven survived.
      - ``cmd.src = (fill.op != L2OpStore) ? L2SrcFillStore : L2SrcFill;``
      - l2_random
      - killed
-     - model: CopyBackWrData data differs from the line
+     - model: Load returned data other than the latest
    * - c06
      - ``rhn_l2_pipe.sv``
      - ``if (lookup.mshr_hit || lookup.wb_hit) begin``
@@ -832,7 +838,7 @@ watchdog). Nineteen rows were killed and eleven survived.
      - ``lookup_o              = '0;``
      - ``lookup_o              = '1;``
      - l2_random
-     - survived
+     - survived, equivalent
      - none
    * - c08
      - ``rhn_l2_pipe.sv``
@@ -854,13 +860,13 @@ watchdog). Nineteen rows were killed and eleven survived.
      - ``p4_valid_q <= p4_valid_q;``
      - l2_random
      - killed
-     - model: request answered in the wrong state
+     - model: CopyBackWrData data differs from the line
    * - c11
      - ``rhn_l2_data.sv``
      - ``p4_valid_q <= 1'b0;``
      - ``p4_valid_q <= 1'b1;``
      - l2_random
-     - survived
+     - survived, equivalent
      - none
    * - c12
      - ``rhn_l2_mshr.sv``
@@ -930,7 +936,7 @@ watchdog). Nineteen rows were killed and eleven survived.
      - ``assign alloc = snp_valid_o && snp_ready_i;``
      - ``assign alloc = snp_ready_i;``
      - l2_snoop_any_time
-     - survived
+     - survived, equivalent
      - none
    * - c22
      - ``rhn_l2_snoop.sv``
@@ -938,7 +944,7 @@ watchdog). Nineteen rows were killed and eleven survived.
      - ``rsp_sent_q <= rsp_sent_q;``
      - l2_snoop_any_time
      - killed
-     - model: snoop response does not fit its answer
+     - model: snoop answered twice
    * - c23
      - ``rhn_l2_snoop.sv``
      - ``txdat_o.data = line[beat_q];``
@@ -996,17 +1002,18 @@ watchdog). Nineteen rows were killed and eleven survived.
      - killed
      - testbench: APB access never completed
 
-Every survivor was also run against each of the 15 cache tests that pass on
-the 64-set build. Only c04 and c29 fail one of them: the flush test
-``l2_flush_waits_for_outstanding_miss`` stops c04 at the assertion
-``VictimWriteBack`` of ``rhn_l2_wb`` and c29 at its check of FLUSH_DONE. Both
-rows sit on the flush path, which the random test never takes.
+Every survivor was also run against each of the 28 cache tests that pass on
+the 64-set build. Only c04 and c29 fail any of them. The three flush tests
+(``l2_flush_waits_for_outstanding_miss``, ``l2_flush_under_snoops`` and
+``l2_flush_with_make_read_unique``) stop c04 at the assertion
+``VictimWriteBack`` of ``rhn_l2_wb`` and c29 at their check of FLUSH_DONE.
+Both rows sit on the flush path, which the random test never takes.
 
 Survivors
 ~~~~~~~~~
 
-c07 is proved equivalent, and c11 and c21 are equivalent by the argument given
-below. The other eight rows need a test. The table gives the test proposed for
+c07, c11 and c21 are proved equivalent as described below. The other eight
+rows need a test. The table gives the test proposed for
 each. None of them is written yet.
 
 .. list-table::
@@ -1027,15 +1034,16 @@ each. None of them is written yet.
    * - c04
      - A dirty line of the flush walk is read towards the buffer even when no
        buffer entry was free. The random test never flushes.
-     - ``l2_flush_waits_for_outstanding_miss`` kills it and can be named as
-       the row's further test.
+     - The flush tests kill it, and ``l2_flush_waits_for_outstanding_miss``
+       can be named as the row's further test.
    * - c06
      - A request that parks on an MSHR is taken as one that may write its tag
        bank in P3, so a pass to the same bank waits a cycle in P0. Only the
        rate changes.
      - Hits to distinct sets, one a cycle, in which every fourth request is a
-       Load of a line with an outstanding miss and the next pass uses the same
-       tag bank. The hits must keep one response a cycle.
+       Load of a line with an outstanding miss and the pass two cycles later
+       uses the same tag bank. The hits must keep one response a cycle.
+       ``l2_hit_under_miss`` does not place its passes this way.
    * - c17
      - A second RetryAck to a buffer entry that was refused and not yet resent
        is accepted instead of being logged and dropped. The behavioural home
@@ -1068,8 +1076,8 @@ each. None of them is written yet.
        IDLE. Every SnpResp and CopyBackWrData must have reached the home.
    * - c29
      - FLUSH_DONE is never set. The random test never flushes.
-     - ``l2_flush_waits_for_outstanding_miss`` kills it and can be named as
-       the row's further test.
+     - The flush tests kill it, and ``l2_flush_waits_for_outstanding_miss``
+       can be named as the row's further test.
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
@@ -1087,7 +1095,12 @@ c21 lets ``rhn_l2_snoop`` take a slot whenever the pipeline grants the snoop
 source, without its own valid. The pipeline's arbiter grants a source only
 while that source's valid is high, so in the cache the two conditions are
 always equal. The unit alone is not equivalent, because there its grant is a
-free input.
+free input. ``prove.sh c21`` proves the implication with the Yosys ``sat``
+command on the whole cache at 64 sets, flattened, with every register, input
+and macro output free: with ``snp_valid`` low, ``snp_ready`` is never high. The
+proof took about 30 seconds. The same check with ``snp_valid`` high finds a grant, as
+it must. EQY was tried on the whole cache first, and its partition step had
+not finished after 20 minutes.
 
 c11 sets the reset value of ``p4_valid_q`` in ``rhn_l2_data`` to 1. After
 reset the P4 stage then holds for one cycle a command with op ``L2DataNone``
@@ -1095,6 +1108,14 @@ and destination ``L2DstNone``, which reads and writes nothing and reaches no
 output. The only lasting change is that the P5 line and mask registers, which
 have no reset, take a known value. They are read only under a valid P5 command
 with a destination, which always loads them first. EQY cannot state an
-equivalence that holds from reset, and a miter of ``rhn_l2_data`` holds the
-data array, so this row is not proved. It is a candidate for one of the two
-waivers of the table.
+equivalence that holds from reset, so ``prove.sh c11`` builds a miter of its
+own. Two copies of ``rhn_l2_data`` at 64 sets, one with the row applied, have
+their data array cut out into ports (``mutants/equiv/l2/c11/cut.py``), so both
+read the same array data and every array input is compared.
+``mutants/equiv/l2/c11/miter.sv`` places them on the same inputs, asserts reset
+in the first cycle and leaves it free afterwards. Every valid output must be
+equal, each payload while its valid is high, the array request always, and the
+row, write enable and write data while they are used. Registers without a
+reset start free and independent in each copy. SymbiYosys with ``abc pdr``
+proves the miter unbounded in about two minutes. The same miter fails within
+four cycles for a copy that holds ``p4_valid_q`` once it is set.

@@ -18,8 +18,49 @@ else
 fi
 [[ -n ${file:-} ]] || { echo "prove: no row $id" >&2; exit 2; }
 
-# The proof is made on the smallest module that holds every reader of the changed net. c21 needs
-# the whole cache, because only the pipeline's arbiter ties the snoop grant to the snoop valid.
+# c11 changes a reset value, which EQY cannot judge because it does not start from reset. The data
+# unit, with its array cut out into shared ports, is proved instead on a miter by SymbiYosys
+# (abc pdr), reset in the first cycle and free afterwards. A copy that holds P4 valid once set
+# must fail the same miter.
+if [[ $id == c11 ]]; then
+  rm -rf "$work"
+  mkdir -p "$work"
+  cut=mutants/equiv/l2/c11/cut.py
+  python3 "$cut" rtl/rhn_l2_data.sv rhn_l2_data_gold "$work/gold.sv"
+  python3 "$cut" rtl/rhn_l2_data.sv rhn_l2_data_gate "$work/gate.sv" "$old" "$new"
+  python3 "$cut" rtl/rhn_l2_data.sv rhn_l2_data_gate "$work/control.sv" \
+    "p4_valid_q <= data_cmd_valid_i;" "p4_valid_q <= data_cmd_valid_i || p4_valid_q;"
+  cp mutants/equiv/l2/c11/miter.sv "$work/"
+  root=$(pwd)
+  cat > "$work/c11.sby" << CONFIG
+[tasks]
+prove
+control
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS -I$root/rtl --top rhn_l2_data_miter $root/rtl/rhn_pkg.sv $root/rtl/rhn_l2_pkg.sv gold.sv gate.sv miter.sv
+prep -top rhn_l2_data_miter
+
+[files]
+gold.sv
+miter.sv
+prove: gate.sv
+control: gate.sv control.sv
+CONFIG
+  (cd "$work" && sby -f c11.sby prove > prove.log 2>&1) || true
+  (cd "$work" && sby -f c11.sby control > control.log 2>&1) || true
+  grep -q "DONE (PASS" "$work/prove.log" || { echo "prove: c11 miter not proved, see $work/prove.log" >&2; exit 1; }
+  grep -q "DONE (FAIL" "$work/control.log" || { echo "prove: c11 control did not fail, see $work/control.log" >&2; exit 1; }
+  echo "c11: miter proved, control fails"
+  exit 0
+fi
+
 case $id in
   c07 | control) top=rhn_l2_pipe_lookup; params= ;;
   c21) top=rhn_l2_top; params="-G NumSets=64" ;;
@@ -87,6 +128,34 @@ endmodule
 MACROS
 
 root=$(pwd)
+
+# c21 drops the snoop valid from the slot allocation, so it is equivalent when the pipeline grants
+# the snoop source only while the valid is high. EQY did not finish partitioning the whole cache,
+# so that implication is proved instead by SAT on the flattened cache, for every register state,
+# input and macro output. The same run with the valid high must find a grant, or the check is void.
+if [[ $id == c21 ]]; then
+  for check in "0 SUCCESS" "1 FAIL"; do
+    read -r valid expected <<< "$check"
+    cat > "$work/grant_$valid.ys" << SCRIPT
+read_slang -DSYNTHESIS -I$root/rtl --top $top $params $root/$work/macros.sv $(for f in $files; do echo -n "$root/$f "; done)
+hierarchy -top $top
+proc
+flatten
+memory_map
+opt_clean
+async2sync
+sat -ignore_unknown_cells -seq 1 -set snp_valid $valid -prove snp_ready 0 $top
+SCRIPT
+    yosys -q -l "$work/grant_$valid.log" -s "$work/grant_$valid.ys" > /dev/null 2>&1 || true
+    if ! grep -q "SAT proof finished - .*: $expected!" "$work/grant_$valid.log"; then
+      echo "prove: snoop grant with valid $valid did not end in $expected" >&2
+      exit 1
+    fi
+    echo "snoop grant with valid $valid: $expected"
+  done
+  exit 0
+fi
+
 cat > "$work/$id.eqy" << CONFIG
 [gold]
 read_slang -DSYNTHESIS -I$root/rtl --top $top $params $root/$work/macros.sv $(for f in $files; do echo -n "$root/$f "; done)
