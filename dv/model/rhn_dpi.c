@@ -204,6 +204,10 @@ int rhn_dpi_dir_holders(long long line) { return rhn_model_dir_holders((uint64_t
 
 int rhn_dpi_path_count(int path) { return (int)rhn_model_path_count(path); }
 
+int rhn_dpi_entry_reuse(int same_requester) { return (int)rhn_model_entry_reuse(same_requester); }
+
+int rhn_dpi_early_retired(void) { return (int)rhn_model_early_retired(); }
+
 #ifdef __cplusplus
 }
 #endif

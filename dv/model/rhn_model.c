@@ -11,6 +11,9 @@
 #define LINE_HASH_SIZE 65536
 #define MAX_SETS 1024
 #define ALL_BYTES UINT64_C(0xffffffffffffffff)
+#define READ_SLOTS 64
+#define ENTRY_HISTORY 8
+#define NEVER UINT64_MAX
 
 /* directory state of one cluster */
 enum { DIR_I = 0, DIR_SC, DIR_SD, DIR_U };
@@ -141,6 +144,7 @@ struct txn {
   int mrd_beats;
   int mrd_receipt;
   int mrd_merge;
+  int mrd_err_beats;
   uint8_t mrd_val[RHN_LINE_BYTES];
 
   /* lane 0 responses */
@@ -179,6 +183,12 @@ struct txn {
   int alloc_pending;
   int path; /* for statistics */
   int granted_state;
+
+  /* entry life as seen at the ports, for the reuse checks */
+  int read_slot;
+  uint64_t entry_seen_at;
+  uint64_t retired_at;
+  uint64_t closed_at;
 };
 
 static rhn_model_cfg_t cfg;
@@ -205,6 +215,10 @@ static memw_t *sn_writes[256];
 static rhn_sndat_t early_data[256][2];
 static int early_beats[256];
 static txn_t *sn_reads[256];
+static txn_t *read_slots[READ_SLOTS];
+static txn_t *entry_history[64][ENTRY_HISTORY];
+static int entry_history_next[64];
+static long stat_reuse_same, stat_reuse_other, stat_early_retire;
 static int owed[RHN_REQUESTERS];
 static int grants_unused[RHN_REQUESTERS];
 static int fifo[2][RHN_REQUESTERS];
@@ -470,6 +484,7 @@ static txn_t *txn_new(int kind) {
   t->r = -1;
   t->alloc_way = -1;
   t->bi_exit_cluster = -1;
+  t->read_slot = -1;
   t->t_arrive = now;
   return t;
 }
@@ -477,16 +492,56 @@ static txn_t *txn_new(int kind) {
 static void activate(txn_t *t);
 static void advance(txn_t *t);
 
+/* An entry is held from acceptance, two cycles before the RXREQ credit comes back, to retirement. The model
+   retires a transaction at the event that completes it, which is never later than the slice does, so two
+   transactions whose spans overlap here have shared an entry. */
+static uint64_t entry_start(const txn_t *t) {
+  if (t->kind == K_REQ && t->popped_at >= 2) return t->popped_at - 2;
+  return t->entry_seen_at;
+}
+
+static uint64_t entry_end(const txn_t *t) { return t->retired ? t->retired_at : NEVER; }
+
+/* a home read of the axi variant without CompAck may retire once its memory read has been issued, so its entry
+   can serve another transaction while its data is still on its way from memory */
+static int data_outstanding_at(const txn_t *t, uint64_t cycle) { return !t->closed || cycle < t->closed_at; }
+
+static void check_entry_history(txn_t *t, int entry, const char *what) {
+  int i;
+  for (i = 0; i < ENTRY_HISTORY; i++) {
+    txn_t *other = entry_history[entry][i];
+    txn_t *older, *newer;
+    uint64_t start, end;
+    if (!other || other == t) continue;
+    start = entry_start(t) > entry_start(other) ? entry_start(t) : entry_start(other);
+    end = entry_end(t) < entry_end(other) ? entry_end(t) : entry_end(other);
+    if (start < end) {
+      fail("%s: %s carries entry %d, which %s held at the same time", txn_name(t), what, entry, txn_name(other));
+      continue;
+    }
+    older = entry_start(t) < entry_start(other) ? t : other;
+    newer = older == t ? other : t;
+    if (!data_outstanding_at(older, entry_start(newer))) continue;
+    if (older->kind == K_REQ && newer->kind == K_REQ && older->src == newer->src) stat_reuse_same++;
+    else stat_reuse_other++;
+    trace("entry %d reused by %s while the data of %s was outstanding", entry, txn_name(newer), txn_name(older));
+  }
+  entry_history[entry][entry_history_next[entry]] = t;
+  entry_history_next[entry] = (entry_history_next[entry] + 1) % ENTRY_HISTORY;
+}
+
 static void learn_entry(txn_t *t, int entry, const char *what) {
   if (entry < 0 || entry >= cfg.num_entries) {
     fail("%s: %s carries entry %d outside the tracker", txn_name(t), what, entry);
     return;
   }
   if (t->entry < 0) {
-    if (by_entry[entry] && by_entry[entry] != t)
+    if (!t->retired && by_entry[entry] && by_entry[entry] != t)
       fail("%s: %s uses entry %d, still held by %s", txn_name(t), what, entry, txn_name(by_entry[entry]));
     t->entry = entry;
-    by_entry[entry] = t;
+    t->entry_seen_at = now;
+    if (!t->retired) by_entry[entry] = t;
+    check_entry_history(t, entry, what);
   } else if (t->entry != entry) {
     fail("%s: %s carries entry %d, expected %d", txn_name(t), what, entry, t->entry);
   }
@@ -959,7 +1014,10 @@ static void close_if_done(txn_t *t) {
   if (t->closed || !t->retired) return;
   if (t->direct_op && t->direct_beats != 3) return;
   if (t->fwd_expected && t->fwd_beats != 3) return;
+  if (t->dat_op && t->dat_beats != 3) return;
+  if (t->mrd == MR_HOME && t->mrd_beats != 3) return;
   t->closed = 1;
+  t->closed_at = now;
   if (t->kind == K_REQ && t->src >= 0 && t->src < RHN_REQUESTERS && by_requester[t->src][t->txn_id] == t)
     by_requester[t->src][t->txn_id] = NULL;
 }
@@ -974,7 +1032,9 @@ static void retire(txn_t *t) {
     if (t->alloc_pending) fail("%s retired while every candidate way of its set was live", txn_name(t));
   }
   t->retired = 1;
+  t->retired_at = now;
   stat_paths[t->path]++;
+  if (t->mrd == MR_HOME && t->mrd_beats != 3) stat_early_retire++;
   if (t->entry >= 0 && by_entry[t->entry] == t) by_entry[t->entry] = NULL;
   directory_update(t);
   trace("retire %s", txn_name(t));
@@ -987,15 +1047,29 @@ static void retire(txn_t *t) {
   close_if_done(t);
 }
 
+/* On axi the memory port returns a home read's data to TXDAT itself, so a read that does not wait for CompAck
+   is no longer held by its data once the read has been issued. A read that waits for CompAck retires at the
+   later of CompAck and its last data beat, and a merge read stays, because its merged line is written back. */
+static int read_returns_by_port(const txn_t *t) {
+  return cfg.axi && t->mrd == MR_HOME && !t->mrd_merge && t->mrd_sent && !t->compack_want;
+}
+
+/* data the port sends carries DERR on a beat whose own R beat, or the first R beat of its burst, had an error */
+static int expected_data_err(const txn_t *t, int beat) {
+  if (cfg.axi && t->mrd == MR_HOME && !t->mrd_merge && t->dat_op)
+    return (t->mrd_err_beats & 1) || ((t->mrd_err_beats >> beat) & 1);
+  return t->data_err;
+}
+
 static int home_side_done(const txn_t *t) {
   if (!t->activated) return 0;
   if (t->snp_todo || t->snp_wait) return 0;
   if (t->after != AFTER_NONE) return 0;
   if (t->mrd && !t->mrd_sent) return 0;
-  if (t->mrd == MR_HOME && t->mrd_beats != 3) return 0;
+  if (t->mrd == MR_HOME && t->mrd_beats != 3 && !read_returns_by_port(t)) return 0;
   if ((t->mrd == MR_DIRECT || t->mrd == MR_SEP) && !t->mrd_receipt) return 0;
   if (t->rsp_want & ~t->rsp_done) return 0;
-  if (t->dat_op && t->dat_beats != 3) return 0;
+  if (t->dat_op && t->dat_beats != 3 && !read_returns_by_port(t)) return 0;
   if (t->wr_want && t->wr_beats != 3) return 0;
   if (t->compack_want && !t->compack_done) return 0;
   if (t->writes_unsent) return 0;
@@ -1141,9 +1215,7 @@ static void after_snoops(txn_t *t) {
   }
 }
 
-static void advance(txn_t *t) {
-  if (!t->activated || t->retired) return;
-  if (!t->snp_todo && !t->snp_wait && t->after != AFTER_NONE) after_snoops(t);
+static void take_memory_data(txn_t *t) {
   if (t->mrd == MR_HOME && t->mrd_beats == 3 && t->dat_op && !t->dat_ready) {
     memcpy(t->dat_val, t->mrd_val, RHN_LINE_BYTES);
     if (t->mrd_merge) {
@@ -1152,6 +1224,12 @@ static void advance(txn_t *t) {
     }
     t->dat_ready = 1;
   }
+}
+
+static void advance(txn_t *t) {
+  if (!t->activated || t->retired) return;
+  if (!t->snp_todo && !t->snp_wait && t->after != AFTER_NONE) after_snoops(t);
+  take_memory_data(t);
   if ((t->mrd == MR_DIRECT || t->mrd == MR_SEP) && t->receipt_after_sn && t->mrd_receipt) t->rsp_ready |= W_RECEIPT;
   if (t->kind == K_REQ && is_allocating(t->opcode) && !t->error && !t->granted_state && t->g != RHN_I &&
       t->path != P_FWD && t->path != P_FWD_DATA)
@@ -1538,7 +1616,7 @@ static txn_t *find_for_line(line_t *ln, int entry, int what, int tgt, const char
   }
   t = line_head(ln);
   if (t && t->started) {
-    if (t->entry >= 0 && t->entry != entry) {
+    if (entry >= 0 && t->entry >= 0 && t->entry != entry) {
       fail("%s for line 0x%" PRIx64 " with entry %d while %s (entry %d) is live on the line", name, ln->la, entry,
            txn_name(t), t->entry);
       return NULL;
@@ -1749,6 +1827,8 @@ void rhn_model_txdat(const rhn_dat_t *dat) {
   if (!t->dat_ready) fail("%s: data sent before its value is known", txn_name(t));
   if ((t->dat_beats >> beat) & 1) fail("%s: data beat %d sent twice", txn_name(t), beat);
   if (beat == 1 && !(t->dat_beats & 1)) fail("%s: data beat 1 sent before beat 0", txn_name(t));
+  if (t->mrd == MR_HOME && !t->mrd_merge && !((t->mrd_beats >> beat) & 1))
+    fail("%s: data beat %d sent before memory returned it", txn_name(t), beat);
   learn_entry(t, dat->dbid, "data");
   if (dat->src != cfg.home_nid || dat->home_nid != cfg.home_nid)
     fail("%s: data src %d home_nid %d", txn_name(t), dat->src, dat->home_nid);
@@ -1756,8 +1836,11 @@ void rhn_model_txdat(const rhn_dat_t *dat) {
     int want = t->dat_op == RHN_DAT_DATA_SEP_RESP ? t->mrd_resp : t->g;
     if (dat->resp != want) fail("%s: data resp %s, expected %s", txn_name(t), state_name(dat->resp), state_name(want));
   }
-  if (dat->resp_err != (t->data_err ? RHN_ERR_DERR : RHN_ERR_OK))
-    fail("%s: data resp_err %d, expected %d", txn_name(t), dat->resp_err, t->data_err ? RHN_ERR_DERR : RHN_ERR_OK);
+  {
+    int want_err = expected_data_err(t, beat) ? RHN_ERR_DERR : RHN_ERR_OK;
+    if (dat->resp_err != want_err)
+      fail("%s: data beat %d resp_err %d, expected %d", txn_name(t), beat, dat->resp_err, want_err);
+  }
   if (dat->be != 0xffffffffu) fail("%s: data be 0x%08x", txn_name(t), dat->be);
   diff = t->data_err || t->data_undefined ? -1 : first_diff(dat->data, &t->dat_val[beat * 32], 0xffffffffu);
   if (diff >= 0 && t->dat_ready)
@@ -1765,6 +1848,7 @@ void rhn_model_txdat(const rhn_dat_t *dat) {
          t->dat_val[beat * 32 + diff]);
   t->dat_beats |= 1 << beat;
   advance(t);
+  close_if_done(t);
 }
 
 void rhn_model_sn_txreq(const rhn_snreq_t *req) {
@@ -1798,10 +1882,22 @@ void rhn_model_sn_txreq(const rhn_snreq_t *req) {
   }
   find_nid = req->return_nid != cfg.home_nid ? req->return_nid : -1;
   find_txn_id = req->return_txn_id;
-  t = find_for_line(ln, req->txn_id, FIND_READ, -1, "memory read");
+  /* on axi the ARID names a read slot of the memory port, not the entry */
+  t = find_for_line(ln, cfg.axi ? -1 : req->txn_id, FIND_READ, -1, "memory read");
   find_nid = -1;
   if (!t) return;
-  learn_entry(t, req->txn_id, "memory read");
+  if (cfg.axi) {
+    if (req->txn_id < 0 || req->txn_id >= READ_SLOTS) {
+      fail("%s: memory read ID %d names no read slot", txn_name(t), req->txn_id);
+      return;
+    }
+    if (read_slots[req->txn_id]) {
+      fail("%s: memory read ID %d still in use by %s", txn_name(t), req->txn_id, txn_name(read_slots[req->txn_id]));
+      return;
+    }
+  } else {
+    learn_entry(t, req->txn_id, "memory read");
+  }
   t->started = 1;
   if (!t->mrd || t->mrd_sent) {
     fail("%s: unexpected memory read", txn_name(t));
@@ -1824,6 +1920,12 @@ void rhn_model_sn_txreq(const rhn_snreq_t *req) {
     if (req->return_resp != t->mrd_resp)
       fail("%s: direct read return_resp %s, expected %s", txn_name(t), state_name(req->return_resp),
            state_name(t->mrd_resp));
+    ln->sn_busy++;
+  }
+  if (cfg.axi && t->mrd == MR_HOME) {
+    /* pending in the memory ordering table until its last beat */
+    read_slots[req->txn_id] = t;
+    t->read_slot = req->txn_id;
     ln->sn_busy++;
   }
   if (req->exp_read_receipt) sn_reads[t->entry & 255] = t;
@@ -2016,18 +2118,32 @@ void rhn_model_sn_rxrsp(const rhn_snrsp_t *rsp) {
 }
 
 void rhn_model_sn_rxdat(const rhn_sndat_t *dat) {
-  txn_t *t = (dat->txn_id >= 0 && dat->txn_id < 256) ? by_entry[dat->txn_id] : NULL;
+  txn_t *t;
   int beat = dat->data_id & 1, diff;
+  if (cfg.axi) t = dat->txn_id >= 0 && dat->txn_id < READ_SLOTS ? read_slots[dat->txn_id] : NULL;
+  else t = dat->txn_id >= 0 && dat->txn_id < 256 ? by_entry[dat->txn_id] : NULL;
   if (!t || t->mrd != MR_HOME || !t->mrd_sent) {
     fail("memory data for txn %d matches no home read", dat->txn_id);
     return;
   }
-  if (dat->resp_err != RHN_ERR_OK && dat->resp_err != RHN_ERR_EXOK) t->data_err = 1;
+  if ((t->mrd_beats >> beat) & 1) fail("%s: memory data beat %d twice", txn_name(t), beat);
+  if (dat->resp_err != RHN_ERR_OK && dat->resp_err != RHN_ERR_EXOK) {
+    t->data_err = 1;
+    t->mrd_err_beats |= 1 << beat;
+  }
   diff = t->data_err ? -1 : first_diff(dat->data, &t->mrd_val[beat * 32], 0xffffffffu);
   if (diff >= 0)
     fail("%s: memory returned byte %d of beat %d as 0x%02x, expected 0x%02x (write order at the memory port)",
          txn_name(t), diff, beat, dat->data[diff], t->mrd_val[beat * 32 + diff]);
   t->mrd_beats |= 1 << beat;
+  if (cfg.axi && t->mrd_beats == 3) {
+    read_slots[t->read_slot] = NULL;
+    t->ln->sn_busy--;
+  }
+  if (t->retired) {
+    take_memory_data(t);
+    close_if_done(t);
+  }
   advance(t);
 }
 
@@ -2180,6 +2296,9 @@ void rhn_model_reset(void) {
   memset(by_requester, 0, sizeof(by_requester));
   memset(sn_writes, 0, sizeof(sn_writes));
   memset(sn_reads, 0, sizeof(sn_reads));
+  memset(read_slots, 0, sizeof(read_slots));
+  memset(entry_history, 0, sizeof(entry_history));
+  memset(entry_history_next, 0, sizeof(entry_history_next));
   memset(owed, 0, sizeof(owed));
   memset(grants_unused, 0, sizeof(grants_unused));
   fifo_len[0] = fifo_len[1] = 0;
@@ -2223,6 +2342,10 @@ int rhn_model_dir_holders(uint64_t la) { return dir_listed(line_get(la)); }
 
 long rhn_model_path_count(int path) { return path >= 0 && path < 32 ? stat_paths[path] : 0; }
 
+long rhn_model_entry_reuse(int same_requester) { return same_requester ? stat_reuse_same : stat_reuse_other; }
+
+long rhn_model_early_retired(void) { return stat_early_retire; }
+
 int rhn_model_final_check(void) {
   int i, c, before = errors;
   line_t *ln;
@@ -2252,8 +2375,16 @@ int rhn_model_final_check(void) {
         }
     }
   }
-  for (i = 0; i < RHN_REQUESTERS; i++)
+  for (i = 0; i < RHN_REQUESTERS; i++) {
+    int id;
     if (owed[i] > 0) fail("requester %d is still owed %d credit grants", i, owed[i]);
+    for (id = 0; id < 256; id++) {
+      txn_t *t = by_requester[i][id];
+      if (t && t->retired && !t->closed)
+        fail("%s retired, and its data never reached the requester (memory beats %d, data beats %d)", txn_name(t),
+             t->mrd_beats, t->dat_beats);
+    }
+  }
   {
     static int occupancy[MAX_SETS];
     memset(occupancy, 0, sizeof(occupancy));
@@ -2271,6 +2402,10 @@ void rhn_model_stats(void) {
   printf("model: retries %ld, grants %ld, victims %ld, walker BIs %ld, failed forwards %ld, partial merges %ld\n",
          stat_retry, stat_grant, stat_victims, stat_walk_bi, stat_fwd_fail, stat_ptl_merge);
   if (stat_clean_bytes) printf("model: %ld memory write beats enabled clean bytes\n", stat_clean_bytes);
+  if (stat_early_retire || stat_reuse_same || stat_reuse_other)
+    printf("model: %ld entries retired before their memory data, %ld reused with data outstanding by the same "
+           "requester and %ld by another\n",
+           stat_early_retire, stat_reuse_same, stat_reuse_other);
   for (i = 0; i < 32; i++)
     if (stat_paths[i] && path_names[i]) printf("model: path %-28s %ld\n", path_names[i], stat_paths[i]);
 }

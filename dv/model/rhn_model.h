@@ -195,6 +195,8 @@ int rhn_model_memory_pending(void);
 void rhn_model_stats(void);
 int rhn_model_dir_holders(uint64_t line);
 long rhn_model_path_count(int path);
+long rhn_model_entry_reuse(int same_requester);
+long rhn_model_early_retired(void);
 
 #ifdef __cplusplus
 }

@@ -1,6 +1,7 @@
   // AXI4 memory controller behind rhn_top_axi
   localparam int AxiIdWidth = 7;
   localparam int AxiWriteSlots = 32;
+  localparam int AxiReadSlots = 64;
   localparam logic [1:0] AxiOkay = 2'b00;
   localparam logic [1:0] AxiSlvErr = 2'b10;
   localparam logic [1:0] AxiDecErr = 2'b11;
@@ -101,6 +102,15 @@
     longint early_beats;
     rhn_random wready_rng;
 
+    // RVALID waiting for RREADY, the most reads outstanding at once, and the R beat injected for a free slot
+    longint r_held_cycles;
+    int r_held_run;
+    int r_held_longest;
+    int reads_peak;
+    int inject_rid;
+    bit inject_driven;
+    int injected_taken;
+
     // injected errors: next read (on one beat) and next write, SLVERR or DECERR
     logic [1:0] read_error_resp;
     logic [1:0] write_error_resp;
@@ -125,6 +135,7 @@
       write_error_resp = AxiSlvErr;
       last_read_error_id = -1;
       last_write_error_id = -1;
+      inject_rid = -1;
       // WREADY draws from a generator of its own in the wdata_first mode
       wready_rng = new(int'(env.rng.state ^ (env.rng.state >> 32)) ^ 32'h6a09_e667);
       if (axi_backpressure) random_backpressure();
@@ -222,11 +233,11 @@
       if (in.arvalid && out.arready) begin
         axi_read_t read;
         check_burst("AR", in.araddr, in.arlen, in.arsize, in.arburst);
-        if (int'(in.arid) >= MaxEntries) env.fail($sformatf("AXI ARID %0d is no entry index", in.arid));
+        if (int'(in.arid) >= AxiReadSlots) env.fail($sformatf("AXI ARID %0d names no read slot", in.arid));
         if (read_outstanding(in.arid)) env.fail($sformatf("AXI ARID %0d reused while outstanding", in.arid));
         read.id = in.arid;
         read.la = longint'(in.araddr >> 6);
-        read.due = env.cycle + env.rng.range(latency_min, latency_max);
+        read.due = env.cycle + env.rng.range(latency_min, latency_max) + read_delay(longint'(in.araddr >> 6));
         read.beats_sent = 0;
         read.error_beat = -1;
         read.error_resp = AxiOkay;
@@ -237,6 +248,8 @@
           last_read_error_id = int'(in.arid);
         end
         reads.push_back(read);
+        if (reads.size() > reads_peak) reads_peak = reads.size();
+        note(MemReadIssued, read.la);
         last_read_id = int'(in.arid);
         read_issued = 1;
         rhn_dpi_sn_req(env.sub_nid, env.home_nid, int'(in.arid), int'(SnReqReadNoSnp), read.la, 0, env.home_nid, 0, 0,
@@ -256,6 +269,7 @@
         write.la = longint'(in.awaddr >> 6);
         write.aw_taken = out.awready;
         writes.push_back(write);
+        note(MemWriteIssued, write.la);
         rhn_dpi_sn_req(env.sub_nid, env.home_nid, 128 + int'(in.awid), int'(SnReqWriteNoSnpPtl), write.la, 0, 0, 0, 0,
                        0);
         moved = 1;
@@ -296,8 +310,20 @@
         moved = 1;
       end
 
-      // read data
-      if (out.rvalid && in.rready) begin
+      // read data; a beat injected for a free slot is kept from the model
+      if (out.rvalid && !in.rready) begin
+        r_held_cycles++;
+        r_held_run++;
+        if (r_held_run > r_held_longest) r_held_longest = r_held_run;
+      end else begin
+        r_held_run = 0;
+      end
+      if (out.rvalid && in.rready && inject_driven) begin
+        inject_driven = 0;
+        inject_rid = -1;
+        injected_taken++;
+        moved = 1;
+      end else if (out.rvalid && in.rready) begin
         foreach (reads[i])
           if (reads[i].id == out.rid) begin
             int beat = reads[i].beats_sent;
@@ -305,6 +331,7 @@
                            out.rresp == AxiOkay ? int'(RespErrOk) : int'(RespErrDerr), beat, -1, out.rdata);
             reads[i].beats_sent++;
             if (reads[i].beats_sent == 2) begin
+              note(MemReadDone, reads[i].la);
               reads.delete(i);
               reads_done++;
               reading = -1;
@@ -352,6 +379,15 @@
         int ready[$];
         int index = -1;
         out.rvalid = 0;
+        if (inject_rid >= 0) begin
+          out.rvalid = 1;
+          out.rid = axi_id_t'(inject_rid);
+          out.rdata = env.rng.line()[255:0];
+          out.rlast = 1;
+          out.rresp = AxiOkay;
+          inject_driven = 1;
+          return;
+        end
         foreach (reads[i]) if (env.cycle >= reads[i].due) ready.push_back(i);
         if (reading >= 0 && !env.rng.chance(interleave_percent))
           foreach (reads[i]) if (int'(reads[i].id) == reading && env.cycle >= reads[i].due) index = i;
@@ -370,6 +406,10 @@
     endfunction
 
     virtual function bit idle();
-      return reads.size() == 0 && writes.size() == 0 && w_beats.size() == 0;
+      return reads.size() == 0 && writes.size() == 0 && w_beats.size() == 0 && inject_rid < 0;
+    endfunction
+
+    virtual function int reads_outstanding();
+      return reads.size();
     endfunction
   endclass

@@ -48,6 +48,8 @@ package rhn_tb_pkg;
   import "DPI-C" function int rhn_dpi_memory_pending();
   import "DPI-C" function void rhn_dpi_stats();
   import "DPI-C" function int rhn_dpi_path_count(input int path);
+  import "DPI-C" function int rhn_dpi_entry_reuse(input int same_requester);
+  import "DPI-C" function int rhn_dpi_early_retired();
 
   typedef bit [511:0] line_data_t;
 
@@ -190,8 +192,11 @@ package rhn_tb_pkg;
     int completed;
     int last_dbid;
     int last_resp_err;
+    int last_txn;
     int snoops_answered;
     bit hold_resends;
+    bit hold_comp_acks;
+    rsp_flit_t held_comp_acks[$];
 
     function new(rhn_env parent, int node);
       env = parent;
@@ -292,6 +297,7 @@ package rhn_tb_pkg;
       busy[la] = 1;
       outstanding++;
       if (txn[id_].need_receipt) ordered_busy = 1;
+      last_txn = id_;
       if (opcode == int'(ReqEvict)) begin
         if (caching) set_state(la, CacheStI);
       end else if (opcode == int'(ReqWriteBackFull) || opcode == int'(ReqWriteBackPtl)) begin
@@ -496,7 +502,13 @@ package rhn_tb_pkg;
       flit.txn_id = txn_id_t'(txn[id_].dbid);
       flit.opcode = RspCompAck;
       ack_owner[txn[id_].dbid] = id_;
-      env.send_rsp(flit);
+      if (hold_comp_acks) held_comp_acks.push_back(flit);
+      else env.send_rsp(flit);
+    endfunction
+
+    function void release_comp_acks();
+      hold_comp_acks = 0;
+      while (held_comp_acks.size() > 0) env.send_rsp(held_comp_acks.pop_front());
     endfunction
 
     function void send_write_data(int id_);
@@ -967,6 +979,18 @@ package rhn_tb_pkg;
     line_data_t value;
   } sn_read_t;
 
+  typedef enum int {
+    MemReadIssued,
+    MemReadDone,
+    MemWriteIssued
+  } mem_event_e;
+
+  typedef struct {
+    mem_event_e kind;
+    longint la;
+    longint cycle;
+  } mem_event_t;
+
   typedef struct {
     bit have_req;
     sn_req_flit_t req;
@@ -990,6 +1014,11 @@ package rhn_tb_pkg;
     longint slow_write_line;
     int slow_write_delay;
     bit slow_write_once;
+
+    // extra latency for the next read of a line, and the reads and writes seen at the port while logging is on
+    int read_hold[longint];
+    bit log_events;
+    mem_event_t events[$];
 
     function new(rhn_env parent);
       env = parent;
@@ -1018,6 +1047,28 @@ package rhn_tb_pkg;
       return delay;
     endfunction
 
+    function int read_delay(longint la);
+      int delay;
+      if (!read_hold.exists(la)) return 0;
+      delay = read_hold[la];
+      read_hold.delete(la);
+      return delay;
+    endfunction
+
+    function void note(mem_event_e kind, longint la);
+      if (log_events) events.push_back('{kind: kind, la: la, cycle: env.cycle});
+    endfunction
+
+    // cycle of the n-th event of a kind on a line at or after cycle since, or -1
+    function longint event_at(mem_event_e kind, longint la, longint since, int nth = 0);
+      foreach (events[i])
+        if (events[i].kind == kind && events[i].la == la && events[i].cycle >= since) begin
+          if (nth == 0) return events[i].cycle;
+          nth--;
+        end
+      return -1;
+    endfunction
+
     virtual function void on_req(sn_req_flit_t flit);
     endfunction
 
@@ -1029,6 +1080,10 @@ package rhn_tb_pkg;
 
     virtual function bit idle();
       return 1;
+    endfunction
+
+    virtual function int reads_outstanding();
+      return 0;
     endfunction
   endclass
 
@@ -1045,7 +1100,8 @@ package rhn_tb_pkg;
         sn_read_t read;
         int latency = env.rng.range(latency_min, latency_max);
         read.req = flit;
-        read.data_due = env.cycle + latency;
+        read.data_due = env.cycle + latency + read_delay(longint'(flit.addr));
+        note(MemReadIssued, longint'(flit.addr));
         read.receipt_due = env.cycle + env.rng.range(2, latency / 2);
         read.receipt_sent = 0;
         read.sampled = 0;
@@ -1056,6 +1112,7 @@ package rhn_tb_pkg;
         if (writes[key].have_req) env.fail($sformatf("subordinate: write TxnID %0d reused", key));
         writes[key].have_req = 1;
         writes[key].req = flit;
+        note(MemWriteIssued, longint'(flit.addr));
         arm_write(key);
       end
     endfunction
@@ -1105,6 +1162,7 @@ package rhn_tb_pkg;
         bit direct = read.req.return_nid != node_id_t'(env.home_nid);
         if (env.cycle < read.data_due || (read.req.exp_read_receipt && !read.receipt_sent)) continue;
         send_read_data(read, direct);
+        note(MemReadDone, longint'(read.req.addr));
         reads.delete(i);
         reads_done++;
         break;
@@ -1174,6 +1232,10 @@ package rhn_tb_pkg;
     virtual function bit idle();
       return reads.size() == 0 && writes.num() == 0;
     endfunction
+
+    virtual function int reads_outstanding();
+      return reads.size();
+    endfunction
   endclass
 
 `include "rhn_axi_mem.svh"
@@ -1222,6 +1284,9 @@ package rhn_tb_pkg;
     // data carried by the fabric straight to a requester
     dat_flit_t direct_q[$];
     longint direct_due[$];
+
+    // cycle of the last snoop delivered for each line
+    longint snoop_seen_at[longint];
 
     function new(int home, int subordinate, int slice, int unsigned seed);
       home_nid = home;
@@ -1277,6 +1342,7 @@ package rhn_tb_pkg;
 
     // fabric deliveries from the slice
     function void deliver_snp(snp_flit_t flit);
+      snoop_seen_at[longint'(flit.addr)] = cycle;
       if (int'(flit.tgt_id) >= NumClusters) fail($sformatf("snoop to node %0d", flit.tgt_id));
       else requester[flit.tgt_id].on_snoop(flit);
     endfunction

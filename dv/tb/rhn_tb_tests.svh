@@ -511,7 +511,11 @@ task automatic test_errors();
   env.sub.fail_reads = 1;
   request_wait(2, ReqReadShared, line_of(305));
   if (env.requester[2].last_resp_err != int'(RespErrDerr)) fail("home read error not passed on as DERR");
-  expect_error(9, int'(MemoryNodeId), env.requester[2].last_dbid, env.requester[2].last_dbid, "memory read error");
+  // on axi the log names the requester and the read slot
+  if (AxiVariant)
+    expect_error(9, 2, env.requester[2].last_txn, env.axi.last_read_error_id, "memory read error");
+  else
+    expect_error(9, int'(MemoryNodeId), env.requester[2].last_dbid, env.requester[2].last_dbid, "memory read error");
   request_wait(2, ReqEvict, line_of(305));
 
   // a DMT read whose ReadReceipt carries an error, with DERR data from the subordinate
@@ -526,10 +530,7 @@ task automatic test_errors();
 
   // a snoop response from a cluster that was not snooped, for a live entry
   set_config(AllRequesters, AllRequesters);
-  last_sn_read_txn = -1;
-  request(6, ReqReadShared, line_of(306));
-  while (last_sn_read_txn < 0) @(posedge clk);
-  entry = last_sn_read_txn;
+  live_read_entry(6, ReqReadShared, line_of(306), entry);
   begin
     rsp_flit_t flit = '0;
     flit.tgt_id = HomeNodeId;
@@ -538,14 +539,12 @@ task automatic test_errors();
     flit.opcode = RspSnpResp;
     env.inject_rsp.push_back(flit);
   end
+  release_live_read(6);
   wait_quiet();
   expect_error(7, 15, entry, entry, "snoop response from a cluster not snooped");
 
   // write data for a live read entry that gave no DBID
-  last_sn_read_txn = -1;
-  request(7, ReqReadShared, line_of(307));
-  while (last_sn_read_txn < 0) @(posedge clk);
-  entry = last_sn_read_txn;
+  live_read_entry(7, ReqReadShared, line_of(307), entry);
   begin
     dat_flit_t flit = '0;
     flit.tgt_id = HomeNodeId;
@@ -556,6 +555,7 @@ task automatic test_errors();
     env.inject_dat.push_back(flit);
     rhn_dpi_data_undefined(entry);
   end
+  release_live_read(7);
   wait_quiet();
   expect_error(8, 7, entry, entry, "write data for an entry that gave no DBID");
 
@@ -599,10 +599,7 @@ task automatic test_axi_mem_errors();
     request_wait(reader, round % 2 ? ReqReadUnique : ReqReadShared, la);
     if (env.requester[reader].last_resp_err != int'(RespErrDerr))
       fail($sformatf("RRESP %0d not passed on as DERR", codes[round % 2]));
-    if (round % 2 == 0 && env.axi.last_read_error_id != env.requester[reader].last_dbid)
-      fail($sformatf("read error injected on ARID %0d, data came from entry %0d", env.axi.last_read_error_id,
-                     env.requester[reader].last_dbid));
-    expect_error(9, int'(MemoryNodeId), env.axi.last_read_error_id, env.axi.last_read_error_id, "AXI read error");
+    expect_error(9, reader, env.requester[reader].last_txn, env.axi.last_read_error_id, "AXI read error");
     request_wait(reader, ReqEvict, la);
 
     // a writeback whose B carries the error; the requester has completed long before
@@ -1462,6 +1459,7 @@ endtask
 `include "rhn_tb_tests_review.svh"
 `include "rhn_tb_tests_mutants.svh"
 `include "rhn_tb_tests_cover.svh"
+`include "rhn_tb_tests_return.svh"
 
 // Each test runs from an initial block of its own, which Verilator turns into a C++ function of its own,
 // so the test code compiles in parallel. A single case statement over all tests inlines them into one
@@ -1549,6 +1547,11 @@ bit known_tests[string];
 `rhn_tb_test(test_make_invalid_writeback_crossing, '{"make_invalid_writeback_crossing"})
 `rhn_tb_test(test_mem_order_two_waiters, '{"mem_order_two_waiters"})
 `rhn_tb_test(test_error_request_in_chain, '{"error_request_in_chain"})
+`rhn_tb_test(test_read_entry_reuse, '{"read_entry_reuse"})
+`rhn_tb_test(test_home_read_same_line, '{"home_read_same_line"})
+`rhn_tb_test(test_txdat_starved_reads, '{"txdat_starved_reads"})
+`rhn_tb_test(test_axi_read_error_retired, '{"axi_read_error_retired"})
+`rhn_tb_test(test_reset_mid_read, '{"reset_mid_read"})
 
 task automatic run_test();
   if (!known_tests.exists(test_name)) begin

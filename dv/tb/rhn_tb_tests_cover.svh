@@ -8,6 +8,36 @@ task automatic wait_read_issued(int limit, output int entry);
   entry = last_sn_read_txn;
 endtask
 
+// A read entry that stays live with a known index. On dmt the memory read names the entry. On axi the read slot
+// does not, so the requester sends the read with ExpCompAck, takes the entry from the DBID of its data and holds
+// its CompAck until release_live_read.
+task automatic live_read_entry(int node, req_op_e opcode, longint la, output int entry);
+  if (!AxiVariant) begin
+    last_sn_read_txn = -1;
+    request(node, opcode, la);
+    wait_read_issued(2000, entry);
+  end else begin
+    longint start = cycle;
+    int id_;
+    env.requester[node].hold_comp_acks = 1;
+    id_ = env.requester[node].issue(opcode, la, 0, '0, '0, 1);
+    if (id_ < 0) fail($sformatf("requester %0d could not issue %s", node, opcode.name()));
+    while (env.requester[node].held_comp_acks.size() == 0 && cycle - start < 4000) @(posedge clk);
+    if (env.requester[node].held_comp_acks.size() == 0) begin
+      fail($sformatf("requester %0d: %s of line %h never completed", node, opcode.name(), la));
+      finish_test();
+    end
+    entry = env.requester[node].txn[id_].dbid;
+  end
+endtask
+
+task automatic release_live_read(int node);
+  if (!AxiVariant) return;
+  while (env.inject_rsp.size() > 0 || env.inject_dat.size() > 0) @(posedge clk);
+  wait_cycles(12);
+  env.requester[node].release_comp_acks();
+endtask
+
 // reads the error log, checks that it holds one of the given errors whole with OVERFLOW set, and clears it
 task automatic expect_one_of_errors(int code_a, int node_a, int code_b, int node_b, int txn, int entry,
                                     string what, output int code_seen);
@@ -38,7 +68,8 @@ task automatic test_errors_flow_same_cycle();
     int offset = round % 3 - 1;
     bit io_read = round >= 3;
     int reader = io_read ? 16 + round % 3 : 4 + round;
-    int rsp_node = io_read ? reader : 15;
+    bit comp_ack = io_read && !AxiVariant;
+    int rsp_node = comp_ack ? reader : 15;
     int dat_node = io_read ? 19 : 7;
     longint la = line_of(7700 + round);
     int entry;
@@ -46,15 +77,13 @@ task automatic test_errors_flow_same_cycle();
     rsp_flit_t rsp = '0;
     dat_flit_t dat = '0;
 
-    last_sn_read_txn = -1;
-    request(reader, io_read ? ReqReadNoSnp : ReqReadShared, la);
-    wait_read_issued(2000, entry);
+    live_read_entry(reader, io_read ? ReqReadNoSnp : ReqReadShared, la, entry);
 
     // a CompAck to a read without exp_comp_ack, or a snoop response from a cluster not snooped
     rsp.tgt_id = HomeNodeId;
     rsp.src_id = node_id_t'(rsp_node);
     rsp.txn_id = txn_id_t'(entry);
-    rsp.opcode = io_read ? RspCompAck : RspSnpResp;
+    rsp.opcode = comp_ack ? RspCompAck : RspSnpResp;
     dat.tgt_id = HomeNodeId;
     dat.src_id = node_id_t'(dat_node);
     dat.txn_id = txn_id_t'(entry);
@@ -73,6 +102,7 @@ task automatic test_errors_flow_same_cycle();
       env.inject_dat.push_back(dat);
     end
     rhn_dpi_data_undefined(entry);
+    release_live_read(reader);
     wait_quiet();
 
     // in different cycles the earlier flit is the first error
