@@ -375,7 +375,7 @@ cache, protection, lock, QoS or user signals.
    * - ``m_axi_arid``
      - out
      - logic [AxiIdWidth-1:0]
-     - Read ID, the tracker entry index.
+     - Read ID, the read slot (0 to 63).
    * - ``m_axi_araddr``
      - out
      - logic [47:0]
@@ -425,11 +425,11 @@ cache, protection, lock, QoS or user signals.
      - logic
      - Read data ready.
 
-Upper ID bits above the slot or entry index are zero. Read and write IDs are
-unique among the outstanding transactions of their channel, so the memory
-controller may return responses of different IDs in any order, and read beats
-of different IDs may interleave. The slice can present a write's data before,
-with or after its address.
+Upper ID bits above the slot index are zero. Read and write IDs are unique
+among the outstanding transactions of their channel, so the memory controller
+may return responses of different IDs in any order, and read beats of different
+IDs may interleave. The slice can present a write's data before, with or after
+its address.
 
 Port timing
 ~~~~~~~~~~~
@@ -493,7 +493,9 @@ peer on every port except the AXI ready inputs, the AXI request channels and
    * - ``m_axi_rvalid``, ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``,
        ``m_axi_rlast``
      - registered
-     - The beat is written into the read data queue at the end of cycle *t*.
+     - The beat is written into the read data queue (four beats) at the end
+       of cycle *t*. A beat returned to the requester is on TXDAT in cycle
+       *t* + 2 at the earliest.
    * - ``m_axi_bvalid``, ``m_axi_bid``, ``m_axi_bresp``
      - registered
      - *t* + 1.
@@ -1383,7 +1385,8 @@ requester.
      - entry index
    * - CompData, DataSepResp from the home (TXDAT)
      - requester's TxnID
-     - entry index
+     - entry index, which on axi may name an entry that has retired (see
+       Home read return on axi)
    * - ReadReceipt (TXRSP lane 0)
      - requester's TxnID
      - 0
@@ -1396,9 +1399,12 @@ requester.
    * - CompAck, CopyBackWrData, NonCopyBackWrData (in)
      - the DBID received
      - none
-   * - Memory read (SN TXREQ, AXI AR)
+   * - Memory read (SN TXREQ)
      - entry index
      - ``return_dbid`` = entry index on DMT reads
+   * - Memory read (AXI AR)
+     - read slot
+     - none
    * - Memory write (SN TXREQ, SN TXDAT, AXI AW)
      - 128 + write slot (AXI: write slot)
      - none
@@ -1410,6 +1416,15 @@ therefore never reused while the subordinate still holds that write, even
 after the tracker entry that issued it has retired and its index has been
 reused for a read. Read TxnIDs (0 to 63) and write TxnIDs (128 to 159) never
 overlap.
+
+On axi the memory port also has 64 read slots, and the ARID is the read slot,
+not the entry index. A read slot is taken when the port accepts a home read
+and freed when the second R beat of that read has left the port, so an ARID
+is never reused while its read is outstanding, even after the entry that
+issued it has retired and its index has been taken by a new request. Every
+home read takes a slot, including one whose data is merged with partial snoop
+data. When every read slot is in use, further home reads wait inside the
+slice.
 
 
 Tracker allocation, retry and credit grants
@@ -1580,11 +1595,18 @@ Memory ordering
 The memory port issues the accesses to one line in the home order and keeps
 that order at memory. A write is pending from the cycle the port accepts it
 until its completion (SN RXRSP Comp, or the AXI B response), and a DMT read is
-pending until the subordinate's ReadReceipt. A later read or write to a line
-waits inside the slice while an earlier access to that line is pending. A
-home read is never pending, because its entry stays live until its data has
-arrived, so no later access to the line is issued before it completes.
-Accesses to different lines do not wait for each other.
+pending until the subordinate's ReadReceipt. On axi a home read is pending
+from the cycle the port accepts it until its second R beat has left the port,
+to TXDAT or to the data buffer. A later read or write to a line waits inside
+the slice while an earlier access to that line is pending, whichever entry
+issued either access. Accesses to different lines do not wait for each other.
+
+Only memory accesses wait in this way. A snoop, filter lookup or response of
+the next transaction on the line is not held by a pending read, and the
+retirement rules of Home read return on axi keep such a transaction from
+overtaking the data of an allocating read. On dmt a home read is never
+pending, because its entry stays live until its data has left on TXDAT, so
+no later access to the line is issued before it completes.
 
 A write's data counts as sent when its second beat has left on SN TXDAT or
 AXI W. A tracker entry that writes memory may retire once its write data has
@@ -1592,6 +1614,80 @@ been sent, before the write completes, so an entry index can be reused while
 its write is still pending. The write keeps its write-slot TxnID until it
 completes (see TxnIDs and DBIDs). When every write slot is in use, further
 writes wait inside the slice.
+
+Home read return on axi
+~~~~~~~~~~~~~~~~~~~~~~~
+
+On ``rhn_top_axi`` the memory port, not the tracker entry, sends the data of
+a home read to the requester. When the port accepts the read it keeps a
+return record in the read slot:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - Target
+     - The requester (``tgt_id``).
+   * - TxnID
+     - The requester's TxnID.
+   * - Opcode
+     - CompData on the path M(G), DataSepResp on the path S(G).
+   * - Resp
+     - The granted state G, PassDirty clear.
+   * - DBID
+     - The index of the entry that issued the read.
+
+R beats enter a read data queue of four beats, and ``m_axi_rready`` is high
+while the queue has room for a beat. Each beat leaves the queue on TXDAT as a
+data flit with ``tgt_id``, ``txn_id``, ``opcode``, ``resp`` and ``dbid`` from
+the return record, ``src_id`` and ``home_nid`` equal to ``HomeNodeId``,
+``data_id`` 0 for the first beat of the burst and 1 for the second, ``be``
+all ones and ``fwd_state`` zero. ``resp_err`` is DERR when the beat or the
+first beat of the same burst had RRESP SLVERR or DECERR, and OK otherwise. A
+read error on the second beat alone therefore leaves the first beat OK.
+
+A home read whose data is merged with partial snoop data is the exception.
+Its beats are written into the data buffer, and the entry sends the merged
+line as CompData after both beats have arrived, as on dmt. On ``rhn_top_dmt``
+every home read (DMT off) returns its data through its entry in the same way.
+
+TXDAT carries the data that entries send from the data buffer and the data
+that the memory port sends. When both have a beat ready in a cycle in which
+TXDAT holds a credit, the one that did not send the previous beat goes. A
+ready beat therefore waits for at most one beat of the other source, counted
+over the cycles in which TXDAT holds a credit. Beats of different lines can
+interleave on TXDAT, and the two beats of each line leave in the order 0, 1.
+
+The entry of a home read that the port returns no longer waits for the data.
+It retires under the rule of a direct read, with the AXI AR handshake in
+place of the subordinate's ReadReceipt:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Entry
+     - Earliest retirement, besides the conditions of Retirement
+   * - Waits for no CompAck
+     - The cycle after the AR handshake of its read.
+   * - Waits for CompAck
+     - CompAck has arrived and the second beat of its data has left on
+       TXDAT, in either order.
+
+Every other condition of Retirement still holds, so the entry still waits
+for its snoop responses, its directory update, and the RespSepData,
+ReadReceipt or completion it sends. The ReadReceipt of an ordered home read
+is sent after the AR handshake, as before.
+
+An entry that waits for no CompAck can therefore retire, and its index can be
+taken by a new request, while its read is outstanding at memory. The data of
+that read still carries the old index as DBID. The requester uses this DBID
+for nothing, because it sends no CompAck. An entry that waits for CompAck is
+live until its data has left, so the DBID a requester receives for CompAck
+always names a live entry. RespSepData and DataSepResp of one read carry the
+same DBID.
 
 
 Transactions
@@ -2064,7 +2160,11 @@ An entry retires when all of the following hold:
 
 The next entry of the line then becomes head. A direct read without CompAck
 therefore retires at the subordinate's ReadReceipt, and a non-allocating read
-served by the home may retire before its data reaches the requester.
+served by the home may retire before its data reaches the requester. On axi
+the data of a home read returned by the memory port is not a condition of
+retirement (see Home read return on axi). On dmt, and for a home read merged
+with partial snoop data, the entry waits until both beats of its data have
+left on TXDAT.
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~
@@ -2335,7 +2435,8 @@ The slice reports idle in ``RHN_STATUS`` when all of the following hold:
 - The walker is idle, with no drain, walk or queued change.
 - Every outbound queue is empty, on TXSNP, both TXRSP lanes, TXDAT and the
   memory port, including flits that wait for credits.
-- No memory access is pending (see Memory ordering).
+- No memory access is pending (see Memory ordering), no read slot is in use
+  and the read data queue is empty.
 
 An entry retires a few cycles after its last message, and entries retire one
 a cycle, so idle follows the traffic with a delay. When no walk is in
@@ -2399,9 +2500,12 @@ them afterwards.
    * - AXI (axi)
      - AXI cannot cancel an accepted transaction, so the memory controller's
        AXI port is reset with the slice whenever AXI transactions are
-       outstanding. A write in flight may or may not reach memory. After
-       quiesce and idle no AXI transaction is outstanding, and the slice can
-       be reset alone.
+       outstanding. A write in flight may or may not reach memory. A home
+       read whose entry has retired lives only in its read slot, which the
+       reset frees, so its requester gets no data. An R beat that still
+       arrives after the reset finds a free read slot (see Error table).
+       After quiesce and idle no AXI transaction is outstanding, and the
+       slice can be reset alone.
    * - APB
      - A transfer in progress when the reset asserts completes after the
        reset ends, against the reset values.
@@ -2492,12 +2596,26 @@ named.
        that entry later sends or writes is undefined.
      - ``ErrUnexpectedDat`` (8)
      - sender, flit TxnID, entry
-   * - Memory read error on a home read (SN CompData with RespErr DERR or
-       NDERR, AXI RRESP SLVERR or DECERR on either beat)
+   * - AXI R beat whose RID is 64 or above or names a read slot that is free
+       or whose read has not had its AR handshake
+     - Dropped. It breaks the AXI protocol, and an assertion of the RTL
+       flags it.
+     - ``ErrUnexpectedDat`` (8)
+     - 0, RID, RID[5:0]
+   * - Memory read error on a home read on dmt (SN CompData with RespErr DERR
+       or NDERR)
      - The requester's data carries RespErr = DERR. Dirty snoop data of the
        transaction still reaches memory.
      - ``ErrMemRead`` (9)
      - memory, read TxnID, entry
+   * - Memory read error on a home read on axi (RRESP SLVERR or DECERR),
+       logged for each such beat
+     - The requester's data carries RespErr = DERR as given under Home read
+       return on axi, also when the entry has retired. A merged read sends
+       DERR on both beats. Dirty snoop data of the transaction still
+       reaches memory.
+     - ``ErrMemRead`` (9)
+     - requester, its TxnID, read slot
    * - Memory read error on a DMT read
      - The subordinate sends DERR to the requester directly. The home sees
        no data. It logs the error only if the subordinate's ReadReceipt
@@ -2523,6 +2641,10 @@ named.
 
 In the last column, memory stands for ``SubordinateNodeId`` on dmt and 0 on
 axi, a read TxnID is the entry index and a write TxnID is 128 + write slot.
+On axi a memory read error is logged from the return record, because the
+entry may have retired and its index may name another transaction by the
+time firmware reads the log. The code ``ErrMemRead`` on ``rhn_top_axi``
+therefore always means that ENTRY holds a read slot.
 A protocol error is neither retried, because the protocol forbids a RetryAck
 to a resend, nor held back, because the resends queued behind it on RXREQ
 need their reserved entries.
@@ -2633,6 +2755,18 @@ rule is given in another section, the row names it.
    * - Memory read or write and a pending DMT read of the line
      - The access is issued after the DMT read's ReadReceipt, so the DMT read
        never returns data written after it.
+   * - Memory read or write and a pending home read of the line (axi)
+     - The access is issued after the second R beat of the home read has
+       left the port, also when the entry of that read has retired, so the
+       read never returns data written after it.
+   * - A new request and a retired entry whose home read is outstanding
+       (axi)
+     - The request can take the same entry index. Its messages and the data
+       of the old read are told apart by the requester's TxnID, and the
+       old read's data keeps its own ARID (see Home read return on axi).
+   * - Data buffer and memory port data on TXDAT (axi)
+     - Alternate beat by beat when both are ready (see Home read return on
+       axi).
    * - Memory accesses to different lines
      - Not held. Their order at memory is free.
    * - Memory write and a write-slot TxnID still in use
@@ -3194,7 +3328,8 @@ RHN_ERR_INFO
      - 21:16
      - RO
      - 0
-     - Tracker entry of the recorded error.
+     - Tracker entry of the recorded error. For ``ErrMemRead`` on
+       ``rhn_top_axi``, the read slot.
 
 The register header ``include/rhn_regs.h`` gives every offset, field mask,
 field shift, reset value and error code for software.
