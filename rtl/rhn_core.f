@@ -3,6 +3,7 @@ rtl/rhn_ingress.sv
 rtl/rhn_ingress_alloc.sv
 rtl/rhn_ingress_retry.sv
 rtl/rhn_ingress_retry_queue.sv
+rtl/rhn_ingress_txdat.sv
 rtl/rhn_hazard.sv
 rtl/rhn_sf.sv
 rtl/rhn_sf_bank.sv

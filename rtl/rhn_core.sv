@@ -7,7 +7,8 @@ module rhn_core
     parameter int unsigned NumSets = 1024,
     parameter node_id_t HomeNodeId = 7'd32,
     parameter logic [SliceIdWidth-1:0] SliceId = 3'd0,
-    parameter bit DmtSupported = 1'b1
+    parameter bit DmtSupported = 1'b1,
+    parameter bit PortReturn = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -49,6 +50,7 @@ module rhn_core
     // memory port
     output logic           mem_read_valid_o,
     output mem_read_job_t  mem_read_o,
+    output mem_return_t    mem_return_o,
     input  logic           mem_read_ready_i,
     output logic           mem_write_valid_o,
     output mem_write_job_t mem_write_o,
@@ -61,6 +63,11 @@ module rhn_core
     input  mem_event_t     mem_accept_i,
     input  logic           mem_write_sent_valid_i,
     input  mem_event_t     mem_write_sent_i,
+    input  logic           mem_sent_valid_i,
+    input  mem_event_t     mem_sent_i,
+    input  logic           mem_txdat_valid_i,
+    input  dat_flit_t      mem_txdat_flit_i,
+    output logic           mem_txdat_ready_o,
     input  logic           mem_dbuf_valid_i,
     input  dbuf_beat_t     mem_dbuf_beat_i,
     input  data_t          mem_dbuf_data_i,
@@ -144,6 +151,9 @@ module rhn_core
   logic                                     dat_valid;
   dat_flit_t                                dat_flit;
   logic                                     dat_ready;
+  logic                                     txdat_valid;
+  dat_flit_t                                txdat_flit;
+  logic                                     txdat_ready;
 
   // snoop jobs
   logic                                     snp_job_valid;
@@ -251,9 +261,9 @@ module rhn_core
       .rsp_valid_i      (rsp_valid),
       .rsp_flit_i       (rsp_flit),
       .rsp_ready_o      (rsp_ready),
-      .dat_valid_i      (dat_valid),
-      .dat_flit_i       (dat_flit),
-      .dat_ready_o      (dat_ready),
+      .dat_valid_i      (txdat_valid),
+      .dat_flit_i       (txdat_flit),
+      .dat_ready_o      (txdat_ready),
       .live_o           (live),
       .reservations_o   (reservations),
       .tx_empty_o       (tx_empty),
@@ -314,7 +324,8 @@ module rhn_core
   rhn_flow #(
       .NumEntries  (NumEntries),
       .HomeNodeId  (HomeNodeId),
-      .DmtSupported(DmtSupported)
+      .DmtSupported(DmtSupported),
+      .PortReturn  (PortReturn)
   ) u_flow (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -342,6 +353,7 @@ module rhn_core
       .snp_done_i            (snp_done),
       .mem_read_valid_o      (mem_read_valid_o),
       .mem_read_o            (mem_read_o),
+      .mem_return_o          (mem_return_o),
       .mem_read_ready_i      (mem_read_ready_i),
       .mem_write_valid_o     (mem_write_valid_o),
       .mem_write_o           (mem_write_o),
@@ -354,6 +366,8 @@ module rhn_core
       .mem_accept_i          (mem_accept_i),
       .mem_write_sent_valid_i(mem_write_sent_valid_i),
       .mem_write_sent_i      (mem_write_sent_i),
+      .mem_sent_valid_i      (mem_sent_valid_i),
+      .mem_sent_i            (mem_sent_i),
       .rsp_valid_o           (rsp_valid),
       .rsp_flit_o            (rsp_flit),
       .rsp_ready_i           (rsp_ready),
@@ -391,6 +405,21 @@ module rhn_core
       .err_valid_o      (err_valid[2]),
       .err_o            (err[2]),
       .idle_o           (snoop_idle)
+  );
+
+  // TXDAT shared by the data buffer and the memory port
+  rhn_ingress_txdat u_txdat (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .buffer_valid_i(dat_valid),
+      .buffer_flit_i (dat_flit),
+      .buffer_ready_o(dat_ready),
+      .memory_valid_i(mem_txdat_valid_i),
+      .memory_flit_i (mem_txdat_flit_i),
+      .memory_ready_o(mem_txdat_ready_o),
+      .valid_o       (txdat_valid),
+      .flit_o        (txdat_flit),
+      .ready_i       (txdat_ready)
   );
 
   rhn_dbuf #(
@@ -501,7 +530,11 @@ module rhn_core
   `RHN_ASSERT_KNOWN(mem_wr_valid_known, mem_wr_valid_o)
   `RHN_ASSERT_KNOWN(mem_event_valid_known, {mem_data_valid_i, mem_receipt_valid_i,
                                             mem_accept_valid_i, mem_write_sent_valid_i,
-                                            mem_dbuf_valid_i, mem_wr_req_valid_i})
+                                            mem_dbuf_valid_i, mem_wr_req_valid_i,
+                                            mem_sent_valid_i, mem_txdat_valid_i})
+  if (!PortReturn) begin : gen_entry_return
+    `RHN_ASSERT(mem_return_unused, !mem_txdat_valid_i && !mem_sent_valid_i)
+  end
 
   // handshakes between the units
   `RHN_ASSERT_STABLE_HANDSHAKE(sf_lookup_hold, sf_lookup_valid, sf_lookup_ready, sf_lookup)

@@ -5,7 +5,8 @@ module rhn_flow
 #(
     parameter int unsigned NumEntries = 64,
     parameter node_id_t HomeNodeId = 7'd32,
-    parameter bit DmtSupported = 1'b1
+    parameter bit DmtSupported = 1'b1,
+    parameter bit PortReturn = 1'b0
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset synchronously
@@ -46,6 +47,7 @@ module rhn_flow
     // memory
     output logic           mem_read_valid_o,
     output mem_read_job_t  mem_read_o,
+    output mem_return_t    mem_return_o,
     input  logic           mem_read_ready_i,
     output logic           mem_write_valid_o,
     output mem_write_job_t mem_write_o,
@@ -58,6 +60,11 @@ module rhn_flow
     input  mem_event_t     mem_accept_i,
     input  logic           mem_write_sent_valid_i,
     input  mem_event_t     mem_write_sent_i,
+    input  logic           mem_sent_valid_i,
+    // the sent event carries no error
+    // verilator lint_off UNUSEDSIGNAL
+    input  mem_event_t     mem_sent_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // TXRSP lane 0
     output logic      rsp_valid_o,
@@ -266,6 +273,9 @@ module rhn_flow
   entry_vector_t                   mdata_hot;
   entry_vector_t                   mrcpt_hot;
   entry_vector_t                   maccept_hot;
+  entry_vector_t                   msent_hot;
+  entry_vector_t                   ack_expected;
+  entry_vector_t                   merge;
   entry_vector_t                   wsent_hot;
   entry_vector_t                   txdone_hot;
   entry_vector_t                   ack_hot;
@@ -607,7 +617,8 @@ module rhn_flow
 
   rhn_flow_jobs #(
       .NumEntries(NumEntries),
-      .HomeNodeId(HomeNodeId)
+      .HomeNodeId(HomeNodeId),
+      .PortReturn(PortReturn)
   ) u_jobs (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -621,6 +632,8 @@ module rhn_flow
       .snp_targets_i      (plan_snp_targets),
       .mrd_kind_i         (plan_mrd_kind),
       .txd_sep_i          (plan_txd_sep),
+      .merge_i            (merge),
+      .ack_expected_i     (ack_expected),
       .comp_op_i          (plan_comp_op),
       .comp_state_i       (plan_comp_state),
       .comp_nderr_i       (plan_comp_nderr),
@@ -640,6 +653,7 @@ module rhn_flow
       .dec_mrd_i          (dec_mrd),
       .dec_mrd_kind_i     (dec_mrd_kind),
       .dec_grant_i        (dec_grant),
+      .dec_txd_sep_i      (dec_txd_sep),
       .sf_pend_i          (sf_pend),
       .lookup_pend_i      (lookup_pend),
       .realloc_pend_i     (realloc_pend),
@@ -674,6 +688,7 @@ module rhn_flow
       .snp_job_ready_i    (snp_job_ready_i),
       .mem_read_valid_o   (mem_read_valid_o),
       .mem_read_o         (mem_read_o),
+      .mem_return_o       (mem_return_o),
       .mem_read_ready_i   (mem_read_ready_i),
       .mem_write_valid_o  (mem_write_valid_o),
       .mem_write_o        (mem_write_o),
@@ -739,8 +754,12 @@ module rhn_flow
   // entry engines
   assign alloc_hot = hot(alloc_valid_i, entry_index(alloc_i.entry));
 
+  // last beat of a returned read sent on TXDAT
+  assign msent_hot = hot(mem_sent_valid_i, entry_index(mem_sent_i.entry));
+
   rhn_flow_engine #(
-      .NumEntries(NumEntries)
+      .NumEntries(NumEntries),
+      .PortReturn(PortReturn)
   ) u_engine (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -786,6 +805,7 @@ module rhn_flow
       .mdata_hot_i(mdata_hot),
       .mrcpt_hot_i(mrcpt_hot),
       .maccept_hot_i(maccept_hot),
+      .msent_hot_i(msent_hot),
       .wsent_hot_i(wsent_hot),
       .txdone_hot_i(txdone_hot),
       .ack_hot_i(ack_hot),
@@ -816,6 +836,8 @@ module rhn_flow
       .rcpt_pend_o(rcpt_pend),
       .txd_pend_o(txd_pend),
       .ack_wait_o(ack_wait),
+      .ack_expected_o(ack_expected),
+      .merge_o(merge),
       .wdata_expect_o(wdata_expect),
       .beat0_o(beat0),
       .beat1_o(beat1),
@@ -874,6 +896,10 @@ module rhn_flow
   `RHN_ASSERT(MemDataInRange, mem_data_valid_i |-> in_range(mem_data_i.entry))
   `RHN_ASSERT(MemReceiptInRange, mem_receipt_valid_i |-> in_range(mem_receipt_i.entry))
   `RHN_ASSERT(MemAcceptInRange, mem_accept_valid_i |-> in_range(mem_accept_i.entry))
+  `RHN_ASSERT(MemSentInRange, mem_sent_valid_i |-> in_range(mem_sent_i.entry))
+  if (!PortReturn) begin : gen_entry_return
+    `RHN_ASSERT(NoMemSent, !mem_sent_valid_i)
+  end
   `RHN_ASSERT(WriteSentInRange, mem_write_sent_valid_i |-> in_range(mem_write_sent_i.entry))
   `RHN_ASSERT(TxDoneInRange, tx_done_valid_i |-> in_range(tx_done_i))
 

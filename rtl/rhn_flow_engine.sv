@@ -4,6 +4,7 @@ module rhn_flow_engine
   import rhn_pkg::*;
 #(
     parameter int unsigned NumEntries = 64,
+    parameter bit PortReturn = 1'b0,
     localparam int unsigned EntryIndexWidth = $clog2(NumEntries),
     localparam type entry_index_t = logic [EntryIndexWidth-1:0],
     localparam type entry_vector_t = logic [NumEntries-1:0]
@@ -64,6 +65,7 @@ module rhn_flow_engine
     input entry_vector_t mdata_hot_i,
     input entry_vector_t mrcpt_hot_i,
     input entry_vector_t maccept_hot_i,
+    input entry_vector_t msent_hot_i,
     input entry_vector_t wsent_hot_i,
     input entry_vector_t txdone_hot_i,
     input entry_vector_t ack_hot_i,
@@ -98,6 +100,8 @@ module rhn_flow_engine
     output entry_vector_t rcpt_pend_o,
     output entry_vector_t txd_pend_o,
     output entry_vector_t ack_wait_o,
+    output entry_vector_t ack_expected_o,
+    output entry_vector_t merge_o,
     output entry_vector_t wdata_expect_o,
     output entry_vector_t beat0_o,
     output entry_vector_t beat1_o,
@@ -136,6 +140,9 @@ module rhn_flow_engine
   entry_vector_t wdata_write_q;
   entry_vector_t beat0_q;
   entry_vector_t beat1_q;
+  entry_vector_t ack_expected_q;
+  entry_vector_t accept_wait_q;
+  entry_vector_t return_wait_q;
 
   entry_vector_t fresh_lookup;
   entry_vector_t fresh_mrd;
@@ -143,6 +150,9 @@ module rhn_flow_engine
   entry_vector_t out_mrd;
   entry_vector_t home_read;
   entry_vector_t direct_read;
+  entry_vector_t port_read;
+  entry_vector_t entry_read;
+  entry_vector_t ack_expected;
   entry_vector_t receipt_on_mem;
   entry_vector_t wdata_done;
   entry_vector_t entry_busy;
@@ -168,6 +178,11 @@ module rhn_flow_engine
       out_mrd_kind_i == MemReadHome, out_mrd
   );
   assign direct_read = (fresh_mrd | dec_mrd | out_mrd) & ~home_read;
+
+  // home reads whose data the memory port sends, all but merges
+  assign port_read = PortReturn ? home_read & ~when(out_mwr_on_data_i, out_mrd) : '0;
+  assign entry_read = home_read & ~port_read;
+  assign ack_expected = (ack_expected_q & ~fresh_hot_i) | when(fresh_ack_i, fresh_hot_i);
   assign receipt_on_mem = when(
       fresh_rcpt_on_mem_i, fresh_mrd
   ) | when(
@@ -209,9 +224,13 @@ module rhn_flow_engine
       wdata_write_q     <= '0;
       beat0_q           <= '0;
       beat1_q           <= '0;
+      ack_expected_q    <= '0;
+      accept_wait_q     <= '0;
+      return_wait_q     <= '0;
     end else begin
       live_q <= (live_q & ~retire_hot) | alloc_hot_i;
       ack_wait_q <= (ack_wait_q & ~ack_hot_i) | when(fresh_ack_i, fresh_hot_i);
+      ack_expected_q <= ack_expected;
 
       // filter
       lookup_wait_q <= (lookup_wait_q & ~decide_hot_i) | fresh_lookup;
@@ -243,18 +262,23 @@ module rhn_flow_engine
 
       // memory reads and their data
       mrd_pend_q <= (mrd_pend_q & ~mrd_sent_hot_i) | fresh_mrd | out_mrd | mrd_blocked_hot_i;
-      mdata_wait_q <= (mdata_wait_q & ~mdata_hot_i) | home_read;
+      mdata_wait_q <= (mdata_wait_q & ~mdata_hot_i) | entry_read;
       mrcpt_wait_q <= (mrcpt_wait_q & ~mrcpt_hot_i) | direct_read;
-      txd_on_data_q <= (txd_on_data_q & ~mdata_hot_i) | when(
+      txd_on_data_q <= (txd_on_data_q & ~mdata_hot_i) | (when(
           fresh_txd_on_data_i, fresh_mrd
       ) | when(
           dec_txd_on_data_i, dec_mrd
       ) | when(
           out_txd_on_data_i, out_mrd
-      );
+      )) & ~port_read;
       mwr_on_data_q <= (mwr_on_data_q & ~mdata_hot_i) | when(out_mwr_on_data_i, out_hot_i);
       rcpt_on_receipt_q <= (rcpt_on_receipt_q & ~mrcpt_hot_i) | (receipt_on_mem & direct_read);
       rcpt_on_accept_q <= (rcpt_on_accept_q & ~maccept_hot_i) | (receipt_on_mem & home_read);
+
+      // A returned read holds its entry until the AR handshake, and past it only when
+      // CompAck is due, so that no snoop of the next head can pass the data.
+      accept_wait_q <= (accept_wait_q & ~maccept_hot_i) | port_read;
+      return_wait_q <= (return_wait_q & ~msent_hot_i) | (port_read & ack_expected);
 
       // data to the requester
       txd_pend_q <= (txd_pend_q & ~txd_sent_hot_i) | (txd_on_data_q & mdata_hot_i) | when(
@@ -302,7 +326,7 @@ module rhn_flow_engine
                       rcpt_on_receipt_q | rcpt_on_accept_q | txd_pend_q | txd_wait_q |
                       mwr_pend_q | wsent_wait_q | comp_on_write_q | comp_pend_q | rcpt_pend_q |
                       wdata_write_q | (wdata_expect_q & ~(beat0_q & beat1_q)) | queue_busy_i |
-                      fresh_hot_i;
+                      accept_wait_q | return_wait_q | fresh_hot_i;
   assign retire_ready = live_q & head_i & ~entry_busy;
 
   rhn_flow_retire #(
@@ -335,6 +359,8 @@ module rhn_flow_engine
   assign rcpt_pend_o = rcpt_pend_q;
   assign txd_pend_o = txd_pend_q;
   assign ack_wait_o = ack_wait_q;
+  assign ack_expected_o = ack_expected;
+  assign merge_o = mwr_on_data_q;
   assign wdata_expect_o = wdata_expect_q;
   assign beat0_o = beat0_q;
   assign beat1_o = beat1_q;
@@ -354,16 +380,23 @@ module rhn_flow_engine
   `RHN_ASSERT(ReceiptExpected, (mrcpt_hot_i & ~mrcpt_wait_q) == '0)
   `RHN_ASSERT(WriteSentExpected, (wsent_hot_i & ~wsent_wait_q) == '0)
   `RHN_ASSERT(TxDoneExpected, (txdone_hot_i & ~txd_wait_q) == '0)
+  `RHN_ASSERT(ReturnSentExpected, (msent_hot_i & ~return_wait_q) == '0)
+  `RHN_ASSERT(ReturnAfterAccept, (msent_hot_i & accept_wait_q) == '0)
+  if (!PortReturn) begin : gen_entry_return
+    `RHN_ASSERT(NoPortRead, (accept_wait_q | return_wait_q) == '0)
+  end
   `RHN_ASSERT(UpdateDoneExpected, (update_done_hot_i & ~update_wait_q) == '0)
   `RHN_ASSERT(AllocDoneExpected, ((alloc_done_hot_i | replay_hot_i) & ~alloc_wait_q) == '0)
   `RHN_COVER(RetireBackToBack, retire_valid_o && retire_pick_valid)
+  `RHN_COVER(ReturnedWithoutAck, (maccept_hot_i & accept_wait_q & ~ack_expected_q) != '0)
+  `RHN_COVER(ReturnedWithAck, (msent_hot_i & return_wait_q) != '0)
 
 `ifdef RHN_ASSERTIONS_ON
   entry_vector_t event_hot;
 
   assign event_hot = update_done_hot_i | alloc_done_hot_i | replay_hot_i | mdata_hot_i |
-                     mrcpt_hot_i | maccept_hot_i | wsent_hot_i | txdone_hot_i | ack_hot_i |
-                     beat0_hot_i | beat1_hot_i | out_hot_i | decide_hot_i;
+                     mrcpt_hot_i | maccept_hot_i | msent_hot_i | wsent_hot_i | txdone_hot_i |
+                     ack_hot_i | beat0_hot_i | beat1_hot_i | out_hot_i | decide_hot_i;
 
   // a late response never meets the retirement pick of its entry
   `RHN_ASSERT(NoEventAtRetire, (retire_hot & event_hot) == '0)

@@ -5,6 +5,7 @@ module rhn_flow_jobs
 #(
     parameter int unsigned NumEntries = 64,
     parameter node_id_t HomeNodeId = 7'd32,
+    parameter bit PortReturn = 1'b0,
     localparam int unsigned EntryIndexWidth = $clog2(NumEntries),
     localparam type entry_index_t = logic [EntryIndexWidth-1:0],
     localparam type entry_vector_t = logic [NumEntries-1:0]
@@ -27,6 +28,8 @@ module rhn_flow_jobs
     input cluster_mask_t  [NumEntries-1:0] snp_targets_i,
     input mem_read_kind_e [NumEntries-1:0] mrd_kind_i,
     input entry_vector_t                   txd_sep_i,
+    input entry_vector_t                   merge_i,
+    input entry_vector_t                   ack_expected_i,
     input rsp_op_e        [NumEntries-1:0] comp_op_i,
     input cache_state_e   [NumEntries-1:0] comp_state_i,
     input entry_vector_t                   comp_nderr_i,
@@ -53,6 +56,7 @@ module rhn_flow_jobs
     input logic           dec_mrd_i,
     input mem_read_kind_e dec_mrd_kind_i,
     input cache_state_e   dec_grant_i,
+    input logic           dec_txd_sep_i,
 
     // pending jobs
     input entry_vector_t sf_pend_i,
@@ -93,6 +97,7 @@ module rhn_flow_jobs
     input  logic           snp_job_ready_i,
     output logic           mem_read_valid_o,
     output mem_read_job_t  mem_read_o,
+    output mem_return_t    mem_return_o,
     input  logic           mem_read_ready_i,
     output logic           mem_write_valid_o,
     output mem_write_job_t mem_write_o,
@@ -105,12 +110,17 @@ module rhn_flow_jobs
     input  logic           tx_job_ready_i
 );
 
+  typedef struct packed {
+    mem_read_job_t job;
+    mem_return_t   ret;
+  } read_req_t;
+
   // first jobs of a decision, shown in the cycle after it
   typedef struct packed {
-    logic          snp_valid;
-    snp_job_t      snp;
-    logic          mrd_valid;
-    mem_read_job_t mrd;
+    logic      snp_valid;
+    snp_job_t  snp;
+    logic      mrd_valid;
+    read_req_t mrd;
   } issue_t;
 
   function automatic entry_vector_t others_first(entry_vector_t want, entry_vector_t last);
@@ -170,6 +180,26 @@ module rhn_flow_jobs
     return job;
   endfunction
 
+  // A home read that is not merged leaves its data to the memory port, which needs the
+  // requester's fields. Only entries that wait for CompAck hear when the data has left.
+  function automatic mem_return_t return_record(mem_read_kind_e kind, logic merge,
+                                                logic ack_expected, node_id_t src_id,
+                                                txn_id_t txn_id, logic separate,
+                                                cache_state_e grant);
+    mem_return_t record;
+    record = '{
+        to_requester: PortReturn && kind == MemReadHome && !merge,
+        notify: 1'b0,
+        tgt_id: src_id,
+        txn_id: txn_id,
+        opcode: separate ? DatDataSepResp : DatCompData,
+        resp: RespI
+    };
+    record.notify = record.to_requester && ack_expected;
+    record.resp.state = grant;
+    return record;
+  endfunction
+
   // the first jobs need only the line and the requester of the entry
   // verilator lint_off UNUSEDSIGNAL
   alloc_t         decide_request;
@@ -200,7 +230,8 @@ module rhn_flow_jobs
   logic           snp_blocked;
   entry_vector_t  snp_busy;
   entry_index_t   mrd_pick_entry;
-  mem_read_job_t  mrd_pick_job;
+  read_req_t      mrd_pick_job;
+  read_req_t      mrd_head;
   logic           mrd_pick_sent;
   logic           mrd_blocked;
   entry_vector_t  mrd_busy;
@@ -234,13 +265,22 @@ module rhn_flow_jobs
       dec_snp_targets_i
     );
     issue_d.mrd_valid = decide_valid_i && dec_mrd_i;
-    issue_d.mrd = read_job(
+    issue_d.mrd.job = read_job(
       decide_entry_i,
       decide_request.line,
       decide_request.src_id,
       decide_request.txn_id,
       ordered_i[decide_entry_i],
       dec_mrd_kind_i,
+      dec_grant_i
+    );
+    issue_d.mrd.ret = return_record(
+      dec_mrd_kind_i,
+      1'b0,
+      ack_expected_i[decide_entry_i],
+      decide_request.src_id,
+      decide_request.txn_id,
+      dec_txd_sep_i,
       dec_grant_i
     );
   end
@@ -409,7 +449,7 @@ module rhn_flow_jobs
   assign snp_sent_hot_o = hot(snp_pick_sent, snp_pick_entry);
 
   // memory reads
-  assign mrd_pick_job = read_job(
+  assign mrd_pick_job.job = read_job(
       mrd_pick_entry,
       table_i[mrd_pick_entry].line,
       table_i[mrd_pick_entry].src_id,
@@ -418,10 +458,19 @@ module rhn_flow_jobs
       mrd_kind_i[mrd_pick_entry],
       grant_i[mrd_pick_entry]
   );
+  assign mrd_pick_job.ret = return_record(
+      mrd_kind_i[mrd_pick_entry],
+      merge_i[mrd_pick_entry],
+      ack_expected_i[mrd_pick_entry],
+      table_i[mrd_pick_entry].src_id,
+      table_i[mrd_pick_entry].txn_id,
+      txd_sep_i[mrd_pick_entry],
+      grant_i[mrd_pick_entry]
+  );
 
   rhn_flow_queue #(
       .NumEntries(NumEntries),
-      .T(mem_read_job_t)
+      .T(read_req_t)
   ) u_mrd_queue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -435,9 +484,12 @@ module rhn_flow_jobs
       .direct_blocked_o(mrd_blocked),
       .busy_o          (mrd_busy),
       .valid_o         (mem_read_valid_o),
-      .job_o           (mem_read_o),
+      .job_o           (mrd_head),
       .ready_i         (mem_read_ready_i)
   );
+
+  assign mem_read_o   = mrd_head.job;
+  assign mem_return_o = mrd_head.ret;
 
   assign mrd_sent_hot_o = hot(mrd_pick_sent, mrd_pick_entry);
 
@@ -588,6 +640,12 @@ module rhn_flow_jobs
                          )] && head_i[entry_index(tx_job_o.entry)])
   `RHN_ASSERT(RspLive, rsp_valid_o |-> (rsp_busy & live_i & head_i) != '0)
   `RHN_ASSERT(NoHomeDirty, tx_job_valid_o |-> !tx_job_o.resp.pass_dirty)
+  `RHN_ASSERT(ReturnOnlyHome,
+              (mem_read_valid_o && mem_return_o.to_requester) |-> mem_read_o.kind == MemReadHome)
+  `RHN_ASSERT(NotifyOnlyReturned,
+              (mem_read_valid_o && mem_return_o.notify) |-> mem_return_o.to_requester)
+  `RHN_COVER(ReturnedRead, mem_read_valid_o && mem_read_ready_i && mem_return_o.to_requester)
+  `RHN_COVER(ReturnedReadNotify, mem_read_valid_o && mem_read_ready_i && mem_return_o.notify)
   `RHN_COVER(DirectLookup, fresh_sent_o)
   `RHN_COVER(DirectSnoopBlocked, snp_blocked)
 

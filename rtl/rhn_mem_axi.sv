@@ -4,8 +4,11 @@ module rhn_mem_axi
   import rhn_pkg::*;
 #(
     parameter int unsigned NumEntries = 64,
+    parameter int unsigned ReadSlots = 64,
     parameter int unsigned WriteSlots = 32,
+    parameter int unsigned ReturnDepth = 4,
     parameter logic [SliceIdWidth-1:0] SliceId = 3'd0,
+    parameter node_id_t HomeNodeId = 7'd32,
     parameter int unsigned AxiIdWidth = 7
 ) (
     input logic clk_i,
@@ -15,6 +18,7 @@ module rhn_mem_axi
     // verilator lint_on SYNCASYNCNET
     input logic read_valid_i,
     input mem_read_job_t read_i,
+    input mem_return_t return_i,
     output logic read_ready_o,
     input logic write_valid_i,
     input mem_write_job_t write_i,
@@ -27,6 +31,11 @@ module rhn_mem_axi
     output mem_event_t accept_o,
     output logic write_sent_valid_o,
     output mem_event_t write_sent_o,
+    output logic sent_valid_o,
+    output mem_event_t sent_o,
+    output logic txdat_valid_o,
+    output dat_flit_t txdat_flit_o,
+    input logic txdat_ready_i,
     output logic dbuf_valid_o,
     output dbuf_beat_t dbuf_beat_o,
     output data_t dbuf_data_o,
@@ -72,10 +81,10 @@ module rhn_mem_axi
     output logic m_axi_rready_o
 );
 
-  localparam int unsigned TableSize = NumEntries + WriteSlots;
+  localparam int unsigned TableSize = ReadSlots + WriteSlots;
   localparam int unsigned IndexWidth = $clog2(TableSize);
   localparam int unsigned SlotWidth = (WriteSlots > 1) ? $clog2(WriteSlots) : 1;
-  localparam int unsigned EntryIndexWidth = $clog2(NumEntries);
+  localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
   localparam int unsigned FetchDepth = 4;
   localparam int unsigned WriteTxnBase = 128;
   localparam beat_id_t LastBeat = beat_id_t'(BeatsPerLine - 1);
@@ -89,14 +98,19 @@ module rhn_mem_axi
   localparam node_id_t MemoryNode = '0;
 
   typedef logic [IndexWidth-1:0] index_t;
-  typedef logic [EntryIndexWidth-1:0] entry_index_t;
   typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [ReadSlotWidth-1:0] read_slot_t;
   typedef logic [AxiIdWidth-1:0] axi_id_t;
 
   typedef struct packed {
-    entry_id_t entry;
+    read_slot_t slot;
     line_t line;
   } ar_req_t;
+
+  typedef struct packed {
+    entry_id_t entry;
+    mem_return_t ret;
+  } record_t;
 
   typedef struct packed {
     slot_t slot;
@@ -116,13 +130,6 @@ module rhn_mem_axi
     logic last;
     data_t data;
   } r_beat_t;
-
-  // entries at or above NumEntries never reach the port, so the upper bits can be dropped
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic entry_index_t entry_index(entry_id_t entry);
-    return entry_index_t'(entry);
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [PaWidth-1:0] line_address(line_t line);
     return {line, SliceId, LineOffsetWidth'(0)};
@@ -152,6 +159,9 @@ module rhn_mem_axi
   logic  prefer_write_q;
   logic  slot_valid;
   slot_t free_slot;
+  logic  read_slot_valid;
+  read_slot_t free_read_slot;
+  logic  read_can;
   logic  write_can;
   logic  take_write;
   logic  take_read;
@@ -161,16 +171,17 @@ module rhn_mem_axi
   logic  new_ordered;
   line_t new_line;
 
+  assign read_can = read_valid_i && read_slot_valid;
   assign write_can = write_valid_i && slot_valid;
-  assign take_write = write_can && (!read_valid_i || prefer_write_q);
-  assign take_read = read_valid_i && !take_write;
-  assign read_ready_o = !(write_can && prefer_write_q);
-  assign write_ready_o = slot_valid && (!read_valid_i || prefer_write_q);
+  assign take_write = write_can && (!read_can || prefer_write_q);
+  assign take_read = read_can && !take_write;
+  assign read_ready_o = read_slot_valid && !(write_can && prefer_write_q);
+  assign write_ready_o = slot_valid && (!read_can || prefer_write_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefer_write_q <= 1'b0;
-    end else if (read_valid_i && write_can) begin
+    end else if (read_can && write_can) begin
       prefer_write_q <= !prefer_write_q;
     end
   end
@@ -180,8 +191,8 @@ module rhn_mem_axi
   assign new_line = take_write ? write_i.line : read_i.line;
 
   // ordering table
-  // Reads leave the table when they are issued, because their entry holds the line until the data
-  // is back. Writes stay until their B response.
+  // A read keeps its place, which is also its read slot, until its second beat has left the port,
+  // because its entry may retire at the AR handshake. A write stays until its B response.
   logic issue_ready;
   logic pick_valid;
   index_t pick_index;
@@ -193,16 +204,16 @@ module rhn_mem_axi
   logic order_idle;
 
   rhn_mem_order #(
-      .NumEntries(NumEntries),
+      .NumEntries(ReadSlots),
       .WriteSlots(WriteSlots)
   ) u_order (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .new_valid_i(new_valid),
       .new_write_i(take_write),
-      .new_entry_i(read_i.entry),
+      .new_entry_i(entry_id_t'(free_read_slot)),
       .new_line_i(new_line),
-      .new_stays_i(take_write),
+      .new_stays_i(1'b1),
       .new_ordered_i(new_ordered),
       .new_requester_i(requester_id_t'(read_i.return_nid)),
       .new_issue_o(new_issue),
@@ -220,6 +231,27 @@ module rhn_mem_axi
       .idle_o(order_idle)
   );
 
+  // lowest free read slot
+  always_comb begin
+    read_slot_valid = 1'b0;
+    free_read_slot = '0;
+    for (int slot = int'(ReadSlots) - 1; slot >= 0; slot--) begin
+      if (!table_busy[slot]) begin
+        read_slot_valid = 1'b1;
+        free_read_slot = read_slot_t'(slot);
+      end
+    end
+  end
+
+  // return records
+  record_t record_q[ReadSlots];
+
+  always_ff @(posedge clk_i) begin
+    if (take_read) begin
+      record_q[free_read_slot] <= '{entry: read_i.entry, ret: return_i};
+    end
+  end
+
   // write slot owners
   entry_id_t write_entry_q[WriteSlots];
 
@@ -231,7 +263,7 @@ module rhn_mem_axi
 
   // request issue
   logic pick_write;
-  entry_id_t pick_entry;
+  read_slot_t pick_read_slot;
   slot_t pick_slot;
   logic ar_room;
   logic aw_room;
@@ -245,9 +277,9 @@ module rhn_mem_axi
   logic ar_push_ready;
   logic aw_push_ready;
 
-  assign pick_write = 32'(pick_index) >= NumEntries;
-  assign pick_entry = entry_id_t'(pick_index);
-  assign pick_slot = slot_t'(32'(pick_index) - NumEntries);
+  assign pick_write = 32'(pick_index) >= ReadSlots;
+  assign pick_read_slot = read_slot_t'(pick_index);
+  assign pick_slot = slot_t'(32'(pick_index) - ReadSlots);
 
   // the picked access goes first, a new one only when nothing is picked
   assign aw_room = aw_push_ready && wdq_push_ready;
@@ -257,8 +289,8 @@ module rhn_mem_axi
   assign issue_read = pick_valid ? (issue_ready && !pick_write) : (new_issue && take_read);
   assign issue_write = pick_valid ? (issue_ready && pick_write) : (new_issue && take_write);
   assign ar_push = pick_valid ?
-      '{entry: pick_entry, line: pick_line} :
-      '{entry: read_i.entry, line: read_i.line};
+      '{slot: pick_read_slot, line: pick_line} :
+      '{slot: free_read_slot, line: read_i.line};
   assign aw_push = pick_valid ?
       '{slot: pick_slot, line: pick_line} :
       '{slot: free_slot, line: write_i.line};
@@ -299,7 +331,7 @@ module rhn_mem_axi
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign m_axi_arid_o = axi_id_t'(ar_head.entry);
+  assign m_axi_arid_o = axi_id_t'(ar_head.slot);
   assign m_axi_araddr_o = line_address(ar_head.line);
   assign m_axi_arlen_o = BurstLen;
   assign m_axi_arsize_o = BurstSize;
@@ -417,12 +449,10 @@ module rhn_mem_axi
 
   assign b_to_slot = 32'(b_id_q) < WriteSlots;
   assign b_slot = slot_t'(b_id_q);
-  assign b_ok = b_to_slot && table_outstanding[NumEntries+32'(b_slot)] && data_sent_q[b_slot];
+  assign b_ok = b_to_slot && table_outstanding[ReadSlots+32'(b_slot)] && data_sent_q[b_slot];
 
-  assign release_valid = b_valid_q && b_ok;
-  assign release_index = index_t'(NumEntries + 32'(b_slot));
-
-  // read data, through a two-beat queue so that rready and the beat come from flops
+  // read data queue
+  // rready is a count compare, so a beat is taken only when the queue has room for it.
   logic r_push_ready;
   logic r_valid;
   r_beat_t r_beat;
@@ -432,7 +462,7 @@ module rhn_mem_axi
 
   rhn_fifo #(
       .T(r_beat_t),
-      .Depth(2)
+      .Depth(ReturnDepth)
   ) u_r_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -450,48 +480,129 @@ module rhn_mem_axi
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // home reads in flight
-  logic [NumEntries-1:0] home_pending_q;
-  logic [NumEntries-1:0] first_seen_q;
-  logic [NumEntries-1:0] first_err_q;
-  entry_id_t r_entry;
+  // reads in flight, by read slot
+  logic [ReadSlots-1:0] ar_done_q;
+  logic [ReadSlots-1:0] first_seen_q;
+  logic [ReadSlots-1:0] first_err_q;
+  read_slot_t r_slot;
+  record_t r_record;
   beat_id_t r_beat_id;
-  resp_err_e r_err;
+  logic r_err;
+  logic r_beat_err;
   logic r_ok;
-  logic r_take;
   logic r_last;
+  logic r_to_requester;
   logic err_dat_free;
+  logic ar_sent;
 
-  assign r_entry = entry_id_t'(r_beat.id);
-  assign r_ok = (32'(r_beat.id) < NumEntries) && home_pending_q[entry_index(r_entry)];
-  assign r_beat_id = beat_id_t'(first_seen_q[entry_index(r_entry)]);
+  assign ar_sent = m_axi_arvalid_o && m_axi_arready_i;
+  assign r_slot = read_slot_t'(r_beat.id);
+  assign r_record = record_q[r_slot];
+  assign r_ok = (32'(r_beat.id) < ReadSlots) && ar_done_q[r_slot];
+  assign r_beat_id = beat_id_t'(first_seen_q[r_slot]);
   assign r_last = r_beat_id == LastBeat;
-  assign r_err = axi_error(r_beat.resp) ? RespErrDerr : RespErrOk;
+  assign r_err = axi_error(r_beat.resp);
+  assign r_beat_err = r_err || (r_last && first_err_q[r_slot]);
+  assign r_to_requester = r_record.ret.to_requester;
 
-  assign dbuf_valid_o = r_valid && r_ok && err_dat_free;
-  assign dbuf_beat_o = '{entry: r_entry, beat: r_beat_id};
-  assign dbuf_data_o = r_beat.data;
-  assign r_take = dbuf_valid_o && dbuf_ready_i;
+  // head beat shown to TXDAT or the data buffer
+  // A beat, once shown, stays shown until it is taken. Only the first showing waits for the error
+  // register and, on a last beat, for the deferred release register, which cannot fill meanwhile.
+  logic showing_q;
+  logic release_held_q;
+  read_slot_t release_held_slot_q;
+  logic show_room;
+  logic show;
+  logic show_start;
+  logic r_take;
+
+  assign show_room = err_dat_free && !(r_last && release_held_q);
+  assign show = r_valid && r_ok && (showing_q || show_room);
+  assign show_start = show && !showing_q;
+
+  assign txdat_valid_o = show && r_to_requester;
+  assign dbuf_valid_o = show && !r_to_requester;
+  assign r_take = (txdat_valid_o && txdat_ready_i) || (dbuf_valid_o && dbuf_ready_i);
   assign r_pop = r_ok ? r_take : (r_valid && err_dat_free);
+
+  assign dbuf_beat_o = '{entry: r_record.entry, beat: r_beat_id};
+  assign dbuf_data_o = r_beat.data;
+
+  always_comb begin
+    txdat_flit_o = '{
+        tgt_id: r_record.ret.tgt_id,
+        src_id: HomeNodeId,
+        txn_id: r_record.ret.txn_id,
+        home_nid: HomeNodeId,
+        opcode: r_record.ret.opcode,
+        resp_err: r_beat_err ? RespErrDerr : RespErrOk,
+        resp: r_record.ret.resp,
+        fwd_state: RespI,
+        dbid: txn_id_t'(r_record.entry),
+        data_id: r_beat_id,
+        be: '1,
+        data: r_beat.data
+    };
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      home_pending_q <= '0;
-      first_seen_q   <= '0;
-      first_err_q    <= '0;
+      showing_q    <= 1'b0;
+      ar_done_q    <= '0;
+      first_seen_q <= '0;
+      first_err_q  <= '0;
     end else begin
-      if (issue_read) begin
-        home_pending_q[entry_index(ar_push.entry)] <= 1'b1;
-        first_seen_q[entry_index(ar_push.entry)]   <= 1'b0;
+      showing_q <= show && !r_take;
+      if (ar_sent) begin
+        ar_done_q[ar_head.slot] <= 1'b1;
       end
       if (r_take) begin
         if (r_last) begin
-          home_pending_q[entry_index(r_entry)] <= 1'b0;
-          first_seen_q[entry_index(r_entry)]   <= 1'b0;
+          ar_done_q[r_slot]    <= 1'b0;
+          first_seen_q[r_slot] <= 1'b0;
+          first_err_q[r_slot]  <= 1'b0;
         end else begin
-          first_seen_q[entry_index(r_entry)] <= 1'b1;
-          first_err_q[entry_index(r_entry)]  <= r_err != RespErrOk;
+          first_seen_q[r_slot] <= 1'b1;
+          first_err_q[r_slot]  <= r_err;
         end
+      end
+    end
+  end
+
+  // releases of the ordering table
+  // A B response takes the release port first. A read that loses it waits in a register for the
+  // next free cycle, and its slot stays busy until then.
+  logic r_release;
+  logic b_release;
+
+  assign r_release = r_take && r_last;
+  assign b_release = b_valid_q && b_ok;
+
+  always_comb begin
+    release_valid = 1'b0;
+    release_index = '0;
+    if (b_release) begin
+      release_valid = 1'b1;
+      release_index = index_t'(ReadSlots + 32'(b_slot));
+    end else if (release_held_q) begin
+      release_valid = 1'b1;
+      release_index = index_t'(release_held_slot_q);
+    end else if (r_release) begin
+      release_valid = 1'b1;
+      release_index = index_t'(r_slot);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_held_q <= 1'b0;
+      release_held_slot_q <= '0;
+    end else begin
+      if (r_release && (b_release || release_held_q)) begin
+        release_held_q <= 1'b1;
+        release_held_slot_q <= r_slot;
+      end else if (!b_release) begin
+        release_held_q <= 1'b0;
       end
     end
   end
@@ -501,11 +612,10 @@ module rhn_mem_axi
   mem_event_t data_q;
   logic accept_valid_q;
   mem_event_t accept_q;
+  logic sent_valid_q;
+  mem_event_t sent_q;
   logic write_sent_valid_q;
   mem_event_t write_sent_q;
-  logic ar_sent;
-
-  assign ar_sent = m_axi_arvalid_o && m_axi_arready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,23 +623,22 @@ module rhn_mem_axi
       data_q <= '0;
       accept_valid_q <= 1'b0;
       accept_q <= '0;
+      sent_valid_q <= 1'b0;
+      sent_q <= '0;
       write_sent_valid_q <= 1'b0;
       write_sent_q <= '0;
     end else begin
-      data_valid_q <= r_take && r_last;
-      if (r_take && r_last) begin
-        data_q <= '{
-            entry: r_entry,
-            resp_err:
-            first_error
-            (
-                first_err_q[entry_index(r_entry)] ? RespErrDerr : RespErrOk, r_err
-            )
-        };
+      data_valid_q <= dbuf_valid_o && dbuf_ready_i && r_last;
+      if (dbuf_valid_o && dbuf_ready_i && r_last) begin
+        data_q <= '{entry: r_record.entry, resp_err: r_beat_err ? RespErrDerr : RespErrOk};
       end
       accept_valid_q <= ar_sent;
       if (ar_sent) begin
-        accept_q <= '{entry: ar_head.entry, resp_err: RespErrOk};
+        accept_q <= '{entry: record_q[ar_head.slot].entry, resp_err: RespErrOk};
+      end
+      sent_valid_q <= txdat_valid_o && txdat_ready_i && r_last && r_record.ret.notify;
+      if (txdat_valid_o && txdat_ready_i && r_last) begin
+        sent_q <= '{entry: r_record.entry, resp_err: RespErrOk};
       end
       write_sent_valid_q <= w_sent_last;
       if (w_sent_last) begin
@@ -542,6 +651,8 @@ module rhn_mem_axi
   assign data_o = data_q;
   assign accept_valid_o = accept_valid_q;
   assign accept_o = accept_q;
+  assign sent_valid_o = sent_valid_q;
+  assign sent_o = sent_q;
   assign write_sent_valid_o = write_sent_valid_q;
   assign write_sent_o = write_sent_q;
 
@@ -577,13 +688,11 @@ module rhn_mem_axi
   always_comb begin
     dat_error = 1'b0;
     dat_error_code = ErrUnexpectedDat;
-    if (r_valid && err_dat_free) begin
-      if (!r_ok) begin
-        dat_error = 1'b1;
-      end else if (r_take && (r_err != RespErrOk)) begin
-        dat_error = 1'b1;
-        dat_error_code = ErrMemRead;
-      end
+    if (r_valid && !r_ok && err_dat_free) begin
+      dat_error = 1'b1;
+    end else if (show_start && r_err) begin
+      dat_error = 1'b1;
+      dat_error_code = ErrMemRead;
     end
   end
 
@@ -605,13 +714,14 @@ module rhn_mem_axi
             entry: b_ok ? write_entry_q[b_slot] : entry_id_t'(b_id_q)
         };
       end
+      // a read error names the requester from the return record, and the read slot
       if (dat_error) begin
         err_dat_valid_q <= 1'b1;
         err_dat_q <= '{
             code: dat_error_code,
-            node: MemoryNode,
-            txn_id: txn_id_t'(r_beat.id),
-            entry: r_entry
+            node: r_ok ? r_record.ret.tgt_id : MemoryNode,
+            txn_id: r_ok ? r_record.ret.txn_id : txn_id_t'(r_beat.id),
+            entry: entry_id_t'(r_beat.id)
         };
       end else if (!err_rsp_valid_q) begin
         err_dat_valid_q <= 1'b0;
@@ -622,18 +732,22 @@ module rhn_mem_axi
   assign err_valid_o = err_rsp_valid_q || err_dat_valid_q;
   assign err_o = err_rsp_valid_q ? err_rsp_q : err_dat_q;
 
-  assign idle_o = order_idle && (home_pending_q == '0) && wdata_idle
+  assign idle_o = order_idle && (ar_done_q == '0) && !release_held_q && wdata_idle
                   && !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o && !r_valid
-                  && !b_valid_q && !data_valid_q && !accept_valid_q && !write_sent_valid_q
-                  && !err_valid_o;
+                  && !b_valid_q && !data_valid_q && !accept_valid_q && !sent_valid_q
+                  && !write_sent_valid_q && !err_valid_o;
 
   // checks
   `RHN_ASSERT_INIT(EntriesValid, NumEntries >= 2 && NumEntries <= MaxEntries)
   `RHN_ASSERT_INIT(WriteSlotsValid, WriteSlots >= 2 && WriteTxnBase + WriteSlots <= 2 ** TxnIdWidth)
-  `RHN_ASSERT_INIT(IdsFit, AxiIdWidth >= EntryIdWidth && AxiIdWidth >= SlotWidth)
+  `RHN_ASSERT_INIT(ReadSlotsValid, ReadSlots >= 2 && ReadSlots <= MaxEntries
+                                   && ReadSlots == 2 ** ReadSlotWidth)
+  `RHN_ASSERT_INIT(ReturnDepthValid, ReturnDepth >= 2)
+  `RHN_ASSERT_INIT(IdsFit, AxiIdWidth >= ReadSlotWidth && AxiIdWidth >= SlotWidth)
   `RHN_ASSERT_KNOWN(ReadValidKnown, read_valid_i)
   `RHN_ASSERT_KNOWN(WriteValidKnown, write_valid_i)
   `RHN_ASSERT_KNOWN(DbufReadyKnown, dbuf_ready_i)
+  `RHN_ASSERT_KNOWN(TxdatReadyKnown, txdat_ready_i)
   `RHN_ASSERT_KNOWN(WrReqReadyKnown, wr_req_ready_i)
   `RHN_ASSERT_KNOWN(WrValidKnown, wr_valid_i)
   `RHN_ASSERT_KNOWN(AwReadyKnown, m_axi_awready_i)
@@ -647,6 +761,7 @@ module rhn_mem_axi
   `RHN_ASSERT_STABLE_HANDSHAKE(WriteHandshake, write_valid_i, write_ready_o, write_i)
   `RHN_ASSERT_STABLE_HANDSHAKE(DbufHandshake, dbuf_valid_o, dbuf_ready_i, {dbuf_beat_o, dbuf_data_o
                                })
+  `RHN_ASSERT_STABLE_HANDSHAKE(TxdatHandshake, txdat_valid_o, txdat_ready_i, txdat_flit_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(WrReqHandshake, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `RHN_ASSERT_STABLE_HANDSHAKE(WrHandshake, wr_valid_i, wr_ready_o, {wr_be_i, wr_data_i})
 
@@ -669,10 +784,27 @@ module rhn_mem_axi
 
   // no ID is reused while it is outstanding
   `RHN_ASSERT(ReadEntryInRange, read_valid_i |-> 32'(read_i.entry) < NumEntries)
-  `RHN_ASSERT(ReadEntryFree,
-              take_read |-> (!table_busy[index_t'(read_i.entry)] && !home_pending_q[entry_index(
-              read_i.entry)]))
-  `RHN_ASSERT(ArIdNotPending, issue_read |-> !home_pending_q[entry_index(ar_push.entry)])
+  `RHN_ASSERT(ReadSlotFree, take_read |-> !table_busy[index_t'(free_read_slot)])
+  `RHN_ASSERT(ArSlotNotOutstanding, ar_sent |-> !ar_done_q[ar_head.slot])
+  `RHN_ASSERT(ArSlotBusy, m_axi_arvalid_o |-> table_busy[index_t'(ar_head.slot)])
+  `RHN_ASSERT(ReadSlotsKeepRecords, (ar_done_q & ~table_busy[ReadSlots-1:0]) == '0)
+
+  // return records
+  `RHN_ASSERT(NotifyOnlyReturned, (read_valid_i && return_i.notify) |-> return_i.to_requester)
+  `RHN_ASSERT(ReturnedNeverDirty,
+              (read_valid_i && return_i.to_requester) |-> !return_i.resp.pass_dirty)
+  `RHN_ASSERT(ReturnedOpcode, (read_valid_i && return_i.to_requester)
+              |-> return_i.opcode inside {DatCompData, DatDataSepResp})
+
+  // A beat for a free read slot breaks the AXI protocol. It is logged and dropped.
+  `RHN_ASSERT(RBeatForOutstandingRead, r_valid |-> r_ok)
+
+  // read data queue and its outputs
+  `RHN_ASSERT(ShownUntilTaken, (show && !r_take) |=> show)
+  `RHN_ASSERT(OneReadOutput, !(txdat_valid_o && dbuf_valid_o))
+  `RHN_ASSERT(ReleaseHeldOnce, !(r_release && release_held_q))
+  `RHN_ASSERT(ReleaseOutstanding, release_valid |-> table_outstanding[release_index])
+  `RHN_ASSERT(ReadyOnlyWithRoom, m_axi_rready_o |-> r_push_ready)
   `RHN_ASSERT(OrderedFromRequester,
               (read_valid_i && read_i.ordered) |-> 32'(read_i.return_nid) < NumRequesters)
 
@@ -703,7 +835,13 @@ module rhn_mem_axi
   `RHN_COVER(ReadIssuedNextCycle, take_read && new_issue)
   `RHN_COVER(WriteSlotsFull, write_valid_i && !slot_valid)
   `RHN_COVER(ReadBeatsInterleaved, r_take && !r_last && (first_seen_q != '0))
-  `RHN_COVER(BOutOfOrder, release_valid && $countones(table_outstanding[TableSize-1:NumEntries])
+  `RHN_COVER(BOutOfOrder, release_valid && $countones(table_outstanding[TableSize-1:ReadSlots])
              > 1)
+  `RHN_COVER(ReadSlotsFull, read_valid_i && !read_slot_valid)
+  `RHN_COVER(ReturnQueueFull, m_axi_rvalid_i && !r_push_ready)
+  `RHN_COVER(TxdatStalled, txdat_valid_o && !txdat_ready_i)
+  `RHN_COVER(ReleaseDeferred, r_release && b_release)
+  `RHN_COVER(ReturnedReadError, txdat_valid_o && txdat_ready_i && r_beat_err)
+  `RHN_COVER(MergedReadBeat, dbuf_valid_o && dbuf_ready_i)
 
 endmodule

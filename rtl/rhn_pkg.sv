@@ -422,6 +422,16 @@ package rhn_pkg;
     logic partial;
   } mem_write_job_t;
 
+  // return record of a home read whose data the memory port sends itself
+  typedef struct packed {
+    logic to_requester;
+    logic notify;
+    node_id_t tgt_id;
+    txn_id_t txn_id;
+    dat_op_e opcode;
+    resp_t resp;
+  } mem_return_t;
+
   typedef struct packed {
     entry_id_t entry;
     resp_err_e resp_err;

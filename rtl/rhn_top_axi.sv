@@ -83,6 +83,7 @@ module rhn_top_axi
   // memory port
   logic           mem_read_valid;
   mem_read_job_t  mem_read;
+  mem_return_t    mem_return;
   logic           mem_read_ready;
   logic           mem_write_valid;
   mem_write_job_t mem_write;
@@ -95,6 +96,11 @@ module rhn_top_axi
   mem_event_t     mem_accept;
   logic           mem_write_sent_valid;
   mem_event_t     mem_write_sent;
+  logic           mem_sent_valid;
+  mem_event_t     mem_sent;
+  logic           mem_txdat_valid;
+  dat_flit_t      mem_txdat_flit;
+  logic           mem_txdat_ready;
   logic           mem_dbuf_valid;
   dbuf_beat_t     mem_dbuf_beat;
   data_t          mem_dbuf_data;
@@ -118,6 +124,7 @@ module rhn_top_axi
 
   rhn_core #(
       .DmtSupported(1'b0),
+      .PortReturn(1'b1),
       .NumEntries(NumEntries),
       .NumSets   (NumSets),
       .HomeNodeId(HomeNodeId),
@@ -157,6 +164,7 @@ module rhn_top_axi
       .txdat_crd_i           (txdat_crd_i),
       .mem_read_valid_o      (mem_read_valid),
       .mem_read_o            (mem_read),
+      .mem_return_o          (mem_return),
       .mem_read_ready_i      (mem_read_ready),
       .mem_write_valid_o     (mem_write_valid),
       .mem_write_o           (mem_write),
@@ -169,6 +177,11 @@ module rhn_top_axi
       .mem_accept_i          (mem_accept),
       .mem_write_sent_valid_i(mem_write_sent_valid),
       .mem_write_sent_i      (mem_write_sent),
+      .mem_sent_valid_i      (mem_sent_valid),
+      .mem_sent_i            (mem_sent),
+      .mem_txdat_valid_i     (mem_txdat_valid),
+      .mem_txdat_flit_i      (mem_txdat_flit),
+      .mem_txdat_ready_o     (mem_txdat_ready),
       .mem_dbuf_valid_i      (mem_dbuf_valid),
       .mem_dbuf_beat_i       (mem_dbuf_beat),
       .mem_dbuf_data_i       (mem_dbuf_data),
@@ -188,12 +201,14 @@ module rhn_top_axi
   rhn_mem_axi #(
       .NumEntries(NumEntries),
       .SliceId(SliceId),
+      .HomeNodeId(HomeNodeId),
       .AxiIdWidth(AxiIdWidth)
   ) u_mem (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .read_valid_i      (mem_read_valid),
       .read_i            (mem_read),
+      .return_i          (mem_return),
       .read_ready_o      (mem_read_ready),
       .write_valid_i     (mem_write_valid),
       .write_i           (mem_write),
@@ -206,6 +221,11 @@ module rhn_top_axi
       .accept_o          (mem_accept),
       .write_sent_valid_o(mem_write_sent_valid),
       .write_sent_o      (mem_write_sent),
+      .sent_valid_o      (mem_sent_valid),
+      .sent_o            (mem_sent),
+      .txdat_valid_o     (mem_txdat_valid),
+      .txdat_flit_o      (mem_txdat_flit),
+      .txdat_ready_i     (mem_txdat_ready),
       .dbuf_valid_o      (mem_dbuf_valid),
       .dbuf_beat_o       (mem_dbuf_beat),
       .dbuf_data_o       (mem_dbuf_data),

@@ -158,6 +158,10 @@ module rhn_top_dmt
       .txdat_crd_i           (txdat_crd_i),
       .mem_read_valid_o      (mem_read_valid),
       .mem_read_o            (mem_read),
+      // verilator lint_off PINCONNECTEMPTY
+      // home reads return through their entries on this variant
+      .mem_return_o          (),
+      // verilator lint_on PINCONNECTEMPTY
       .mem_read_ready_i      (mem_read_ready),
       .mem_write_valid_o     (mem_write_valid),
       .mem_write_o           (mem_write),
@@ -170,6 +174,13 @@ module rhn_top_dmt
       .mem_accept_i          (mem_accept),
       .mem_write_sent_valid_i(mem_write_sent_valid),
       .mem_write_sent_i      (mem_write_sent),
+      .mem_sent_valid_i      (1'b0),
+      .mem_sent_i            ('0),
+      .mem_txdat_valid_i     (1'b0),
+      .mem_txdat_flit_i      ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .mem_txdat_ready_o     (),
+      // verilator lint_on PINCONNECTEMPTY
       .mem_dbuf_valid_i      (mem_dbuf_valid),
       .mem_dbuf_beat_i       (mem_dbuf_beat),
       .mem_dbuf_data_i       (mem_dbuf_data),
