@@ -106,6 +106,11 @@ Every other part of the engine is a vector with one bit per entry.
      - The merged snoop result.
    * - home data, subordinate receipt
      - The memory data event or the subordinate's ReadReceipt.
+   * - memory accept
+     - The memory port's acceptance event (AR handshake) of a returned read.
+   * - data sent
+     - ``mem_sent_valid_i`` for a returned read of an entry that waits for
+       CompAck.
    * - TXDAT
      - Both beats of the TXDAT job sent.
    * - write sent
@@ -218,6 +223,18 @@ unique line can answer UC, so each snooped cluster ends as follows:
 An update is issued only when the state changes or when the lookup allocated
 a way. A state with no cluster left invalidates the way.
 
+Returned reads
+--------------
+
+With ``PortReturn`` set (``rhn_top_axi``), a home read that is not merged
+with partial snoop data is a returned read. Its job carries a
+``mem_return_t`` on ``mem_return_o``, built from the request, the grant and
+the plan's separate-data bit, and the memory port sends its data. The entry
+sets neither the home data bit nor the TXDAT trigger. It sets the memory
+accept bit instead, and the data sent bit when it expects CompAck, which is
+also the ``notify`` bit of the record. A merged read, and every home read with
+``PortReturn`` clear (``rhn_top_dmt``), keeps the path through ``rhn_dbuf``.
+
 Retirement
 ----------
 
@@ -228,7 +245,11 @@ arbiter. The winner's live bit is cleared at once, and ``retire_valid_o`` is
 driven from a register in the next cycle, one retirement a cycle. Data for a
 DBID that the entry gave is always awaited, including data that is dropped,
 so an index is never reused under a late CopyBackWrData. A DMT read without
-CompAck retires at the subordinate's ReadReceipt.
+CompAck retires at the subordinate's ReadReceipt, and a returned read without
+CompAck at the memory port's acceptance event. A returned read with CompAck
+retires once both CompAck and the data sent event have arrived. The data
+sent event reaches only entries that wait for it, because a read whose entry
+may retire before its data never sets ``notify``.
 
 CompAck can arrive before the last snoop response of a forwarded read. The
 directory update is then made after that response, and the entry stays live
@@ -308,6 +329,10 @@ of the Transactions chapter. They take a valid input for this purpose
    * - A directory update of the unique kind lists exactly one cluster, its
        owner.
      - ``rhn_flow_decide``, ``rhn_flow_outcome``
+
+``PortReturn`` is a parameter of ``rhn_flow``, ``rhn_flow_engine`` and
+``rhn_flow_jobs``, with a default of 0. The engine asserts that a data sent
+event meets a waiting entry and never arrives before the acceptance event.
 
 ``DmtSupported`` is a parameter of ``rhn_flow`` and of both stages, with a
 default of 1. ``rhn_core`` does not yet pass its own ``DmtSupported`` down, so

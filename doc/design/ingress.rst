@@ -47,6 +47,14 @@ cycle *t* is on the port in cycle *t* + 1. Lane 1 is fed only by ingress
 itself, with one RetryAck or PCrdGrant a cycle. RetryAcks wait in a 4-deep
 queue and go ahead of grants.
 
+TXDAT has two sources, ``rhn_dbuf`` and, on ``rhn_top_axi``, the memory
+port. ``rhn_ingress_txdat`` sits in ``rhn_core`` in front of the ``dat`` input
+and picks one source a cycle. When both are valid, the source that did not
+send last goes. A choice shown while TXDAT holds no credit is kept in a
+register until it is taken, so the flit never changes under a stall and a
+waiting source is passed by at most one beat of the other. Its assertions
+count the beats that pass each waiting source and check the bound of one.
+
 A RetryAck is pushed in the cycle its request leaves the buffer (cycle *t*),
 at most three RetryAcks are ahead of it, and no grant starts while the queue
 holds one. The grant of cycle *t* and the three RetryAcks ahead are therefore

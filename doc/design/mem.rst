@@ -23,6 +23,8 @@ Ordering table
 
 The table holds ``NumEntries`` + ``WriteSlots`` accesses in flops. A read
 uses the position of its entry and a write the position of its slot.
+``rhn_mem_axi`` builds the same module with one read position per read slot
+in place of the entries.
 
 .. list-table::
    :header-rows: 1

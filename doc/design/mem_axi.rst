@@ -2,26 +2,36 @@ rhn_mem_axi
 ===========
 
 ``rhn_mem_axi`` is the memory port of the axi variant. It has the core-side
-ports of ``rhn_mem_dmt`` and an AXI4 manager port of 256 bits in place of the
+ports of ``rhn_mem_dmt``, a return record beside each read job, a TXDAT
+source of its own, and an AXI4 manager port of 256 bits in place of the
 subordinate link. It turns read and write jobs into AXI bursts, keeps the
-order of accesses to one line at memory with ``rhn_mem_order``, writes read
-data into ``rhn_dbuf`` and fetches write data from it. Every read is a home
-read, because ``rhn_top_axi`` builds ``rhn_core`` with DMT disabled in every
-configuration snapshot, so the memory data always returns through the home.
+order of accesses to one line at memory with ``rhn_mem_order``, sends the
+data of home reads to the requester, writes the data of merged reads into
+``rhn_dbuf`` and fetches write data from it. Every read is a home read,
+because ``rhn_top_axi`` builds ``rhn_core`` with DMT disabled in every
+configuration snapshot.
 
 Every burst is one line of two beats (``len`` 1, ``size`` 5, ``burst``
 INCR), and its address is PA[47:6] of the line followed by six zero bits. The
-read ID is the tracker entry and the write ID is the write slot.
+read ID is the read slot and the write ID is the write slot.
 
 Intake
 ------
 
-One job is taken a cycle. When a read and a write are offered together, the
-two take turns. A write also needs a free write slot, and the lowest free one
-is taken, so ``write_ready_o`` is low while all ``WriteSlots`` (32) slots are
-in use. ``read_ready_o`` is low only in a cycle in which a write can be taken
-and has the turn. A read job must be of kind MemReadHome and name an entry
-that has no read outstanding in the port. Both are assertions.
+One job is taken a cycle. When a read and a write are offered together and
+both find a free slot, the two take turns. Each job takes the lowest free slot
+of its kind, so ``read_ready_o`` is low while all ``ReadSlots`` (64) read
+slots are in use and ``write_ready_o`` while all ``WriteSlots`` (32) write
+slots are. A read job must be of kind MemReadHome, which is an assertion.
+Its entry may already have another read in the port, issued before that entry
+retired and was allocated again.
+
+The read slot keeps the return record of the read: the issuing entry, which
+becomes the DBID, and ``return_i`` (target, TxnID, opcode, Resp, and the
+``to_requester`` and ``notify`` bits). ``to_requester`` is clear only for a
+read merged with partial snoop data, whose beats go to ``rhn_dbuf``.
+``notify`` is set when the entry waits for CompAck and therefore for
+``sent_valid_o``. The records are flops written only when a slot is taken.
 
 Ordering
 --------
@@ -35,17 +45,17 @@ The ordering table is ``rhn_mem_order``, shared with the dmt variant.
    * - Access
      - Time in the table
    * - Read
-     - From acceptance until it is pushed to the AR queue. Not stored if it
-       is pushed in the cycle it is accepted.
+     - From acceptance until its second R beat has left the read data queue.
+       The table position is the read slot.
    * - Write
      - From acceptance until its B response has been taken.
 
 A new access that finds an access to its line in the table is linked behind
 it and waits. A read or a write to a line with an unacknowledged write is
 therefore issued only after that write's B response, so memory takes the
-writes to one line in home order even though it may reorder different IDs. A
-read needs no place in the table after its issue, because its entry holds the
-line in ``rhn_hazard`` until the data is back. Ordered reads of one requester
+writes to one line in home order even though it may reorder different IDs.
+A read keeps its place after its issue, because its entry may retire at the
+AR handshake and no longer holds the line in ``rhn_hazard``. Ordered reads of one requester
 (``read_i.ordered``, requester ``read_i.return_nid``) are pushed to the AR
 queue in acceptance order.
 
@@ -71,12 +81,41 @@ have a beat with no strobe set.
 Responses
 ---------
 
-R beats enter a two-beat queue, from which they go to ``rhn_dbuf`` with
-``dbuf_valid_o``. The first beat of an ID is written to beat 0 of the slot of
-that entry and the second to beat 1. Beats of different IDs may interleave.
-RRESP SLVERR or DECERR on either beat makes the data event carry DERR. RLAST
-must be set on the second beat of a burst and only there, which is an
-assertion.
+R beats enter a queue of ``ReturnDepth`` (4) beats, and ``m_axi_rready_o``
+is high while the queue has room. The head beat is looked up in the record of
+its read slot and shown either on ``txdat_valid_o``, as a TXDAT flit built
+from the record, or on ``dbuf_valid_o``, as beat 0 or 1 of the issuing
+entry's ``rhn_dbuf`` slot. The first beat of an ID is beat 0 and the second
+beat 1, and beats of different IDs may interleave. A beat, once shown, stays
+shown until it is taken, so ``rhn_ingress_txdat`` and ``rhn_dbuf`` see a
+stable handshake. Only its first showing waits for the data error register
+and, on a last beat, for the held release below.
+
+.. list-table:: TXDAT flit from the memory port
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``tgt_id``, ``txn_id``, ``opcode``, ``resp``
+     - From the return record.
+   * - ``src_id``, ``home_nid``
+     - ``HomeNodeId``.
+   * - ``dbid``
+     - The issuing entry.
+   * - ``resp_err``
+     - DERR when this beat, or the first beat of a second one, had SLVERR or
+       DECERR.
+   * - ``data_id``
+     - The beat.
+   * - ``be``, ``fwd_state``
+     - All ones, zero.
+
+When the second beat is taken, the slot's AR flag clears and the read leaves
+the ordering table through its release port, which frees the slot. A B
+response that is released in the same cycle takes the port first, and the
+read waits one cycle in a held-release register. A last beat is not shown
+while that register is full, so it never holds two reads.
 
 B responses are registered at the port and taken every cycle. A B response
 frees its write slot and takes the write out of the table. A B response that
@@ -96,11 +135,14 @@ Every event is a one-cycle pulse from a register, one cycle after its cause.
      - Cause
      - ``resp_err``
    * - ``accept_valid_o``
-     - AR handshake of a read.
+     - AR handshake of a read. The event names the issuing entry.
      - OK
    * - ``data_valid_o``
-     - The second beat of a read taken by ``rhn_dbuf``.
+     - The second beat of a merged read taken by ``rhn_dbuf``.
      - DERR if either beat had SLVERR or DECERR, else OK.
+   * - ``sent_valid_o``
+     - The second beat of a returned read with ``notify`` taken for TXDAT.
+     - OK
    * - ``write_sent_valid_o``
      - W handshake of the second beat of a write.
      - OK
@@ -118,23 +160,24 @@ Errors
    * - Condition
      - Code
      - Node, TxnID, entry
-   * - R beat whose ID is ``NumEntries`` or above or names no read in
-       flight, or a third beat
+   * - R beat whose ID is ``ReadSlots`` or above or names a slot without an
+       AR handshake, or a third beat
      - ``ErrUnexpectedDat``
      - 0, RID, RID bits 5:0
    * - B response whose ID names no outstanding write, or that arrives
        before the last W beat
      - ``ErrUnexpectedRsp``
      - 0, 128 + BID, BID bits 5:0
-   * - R beat with SLVERR or DECERR
+   * - R beat with SLVERR or DECERR, logged when it is first shown
      - ``ErrMemRead``
-     - 0, RID, entry
+     - target and TxnID of the record, read slot
    * - B response with SLVERR or DECERR
      - ``ErrMemWrite``
      - 0, 128 + slot, entry that issued the write
 
-Unexpected beats and responses are dropped. Each response channel has its own
-error register. When both hold an error, the B error is reported first and
+Unexpected beats and responses are dropped, and an unexpected R beat also
+fails the assertion ``RBeatForOutstandingRead``. Each response channel has its
+own error register. When both hold an error, the B error is reported first and
 the R queue waits one cycle.
 
 Reset and idle
@@ -145,15 +188,38 @@ first cycle after it, and the valid outputs are low while the queues are
 empty. AXI cannot cancel a request, so a reset with requests outstanding must
 also reset the memory controller's port. A response that still arrives for a
 request from before the reset is dropped and logged as unexpected.
-``idle_o`` is high when the table is empty, no read waits for data, no write
-data is queued or in flight, the AR, AW, W and R queues are empty, no B
-response is held and no event or error is pending.
+``idle_o`` is high when the table is empty, which means that every read slot
+is free, no AR flag is set, no release is held, no write data is queued or in
+flight, the AR, AW, W and R queues are empty, no B response is held and no
+event or error is pending. A reset frees every read slot, so the requester of
+a read whose entry has retired gets no data.
 
 Ports
 -----
 
-The core-side ports are those of ``rhn_mem_dmt``. The AXI ports are those of
-``rhn_top_axi`` with the same names.
+The core-side ports are those of ``rhn_mem_dmt`` and the ones below. The AXI
+ports are those of ``rhn_top_axi`` with the same names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 20 45
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``return_i``
+     - in
+     - ``mem_return_t``
+     - Return record, with ``read_valid_i`` and ``read_i``.
+   * - ``txdat_valid_o``, ``txdat_flit_o``, ``txdat_ready_i``
+     - out, out, in
+     - ``dat_flit_t``
+     - Read data for the requester, to ``rhn_ingress_txdat``.
+   * - ``sent_valid_o``, ``sent_o``
+     - out
+     - ``mem_event_t``
+     - Last beat of a ``notify`` read taken for TXDAT.
 
 .. list-table::
    :header-rows: 1
@@ -164,13 +230,23 @@ The core-side ports are those of ``rhn_mem_dmt``. The AXI ports are those of
      - Meaning
    * - ``NumEntries``
      - 64
-     - Tracker entries, and read IDs in use.
+     - Tracker entries.
+   * - ``ReadSlots``
+     - 64
+     - Read slots, and read IDs in use. A power of two, at most 64.
    * - ``WriteSlots``
      - 32
      - Write slots, and write IDs in use.
+   * - ``ReturnDepth``
+     - 4
+     - Beats in the read data queue.
+   * - ``HomeNodeId``
+     - 32
+     - ``src_id`` and ``home_nid`` of the TXDAT flits.
    * - ``SliceId``
      - 0
      - PA[8:6] of every address.
    * - ``AxiIdWidth``
      - 7
-     - Width of the ID signals. It must hold the entry index.
+     - Width of the ID signals. It must hold the read slot and the write
+       slot.
