@@ -64,9 +64,13 @@ for every channel and behavioural models of everything outside the slice.
        before AWVALID, because the model names write data by its write slot.
        The test name and the seed pick this mode for about half of the runs
        with backpressure. Each channel checks that a valid is held
-       until ready with a stable payload, the burst shape, the ID ranges and
-       that no ID is reused while outstanding. SLVERR or DECERR can be
-       injected on one beat of a read and on a write response.
+       until ready with a stable payload, the burst shape, the ID ranges
+       (read slots below 64, write slots below 32) and that no ID is reused
+       while outstanding. SLVERR or DECERR can be injected on one beat of a
+       read and on a write response. A test can add latency to the next
+       read of a line, and can offer an R beat whose ID names no outstanding
+       read, which is kept from the model. The memory counts the cycles in
+       which RVALID waits for RREADY.
    * - APB driver
      - Register reads and writes. Requests are held off the link for three
        cycles around every write that changes a snapshot field, so that each
@@ -110,6 +114,16 @@ TxnID, DBID, Resp and data. A message is accepted in any order that the
 specification allows between lines and between independent messages of one
 transaction.
 
+On the axi variant an AR is matched to the head of its line that expects a
+memory read, and its R beats to that read by the ARID. The ARID names a read
+slot, so the entry index of a home read is learned from the DBID of its
+RespSepData, CompData or DataSepResp. A home read without CompAck, other than
+one merged with partial snoop data, retires at its AR handshake, and its data
+is matched to it afterwards by the requester and its TxnID. The read stays
+pending for its line until its second R beat has been taken. The model
+expects DERR on a data beat whose own R beat, or the first R beat of its
+burst, carried an error.
+
 The model checks the following at every message and at the end of each test:
 
 - Each line has one writer or only readers in the caches.
@@ -118,9 +132,17 @@ The model checks the following at every message and at the end of each test:
 - The directory lists every cached copy.
 - Every transaction finishes, every memory write is acknowledged, and every
   requester that was retried gets its PCrdGrant in class-FIFO order.
-- Entry indices are never shared by two live transactions.
+- Entry indices are never shared by two live transactions. An entry is held
+  from the acceptance of its request, two cycles before the RXREQ credit
+  comes back, until the model retires it, which is never later than the
+  slice does. The model keeps the last eight transactions of every entry and
+  fails when two of them overlap, also when the index of the older one is
+  learned only after the newer one has taken it.
+- Every transaction that retired before its data left the slice sends that
+  data before the end of the test.
 - Memory accesses to a line are issued only after earlier writes to the line
-  have completed and earlier DMT reads have their ReadReceipt.
+  have completed, earlier DMT reads have their ReadReceipt and earlier home
+  reads of the axi variant have had their second R beat.
 
 A memory write must enable every byte that the model expects written. Bytes
 enabled beyond those are accepted, and counted in the model's statistics, when
@@ -169,7 +191,8 @@ the random tests. On the axi variant ``+AXI_BACKPRESSURE=0|1`` overrides the
 memory backpressure and ``+AXI_WDATA_FIRST=0|1`` the W-first mode.
 ``dv/tb/tb.mk`` lists the tests of one variant only with their reasons
 (``read_dmt``, ``read_dmt_sep`` and ``dmt_read_then_snoop_before_data`` on
-dmt, ``axi_mem_errors`` and ``axi_wdata_first`` on axi).
+dmt, ``axi_mem_errors``, ``axi_wdata_first`` and ``axi_read_error_retired``
+on axi).
 
 Tests
 -----
@@ -234,12 +257,15 @@ Tests
        DBID, and dirty snoop data with DERR on one beat and on both beats,
        where the second beat sets OVERFLOW. Each is checked in the error log
        and on ``irq_o``.
-     - error codes 1, 2, 3, 5 to 12
+     - error codes 1, 2, 3, 5 to 12. On axi the entries for the injected
+       response and data are found as in errors_flow_same_cycle, and the
+       memory read error is logged with the requester, its TxnID and the
+       read slot.
    * - axi_mem_errors
      - SLVERR and DECERR on RRESP of a combined and of a separate home read,
-       and on BRESP of a writeback (axi only). The read data carries DERR and
-       the error log holds code 9 or 10 with node 0, the ARID or 128 + AWID
-       and the entry.
+       and on BRESP of a writeback (axi only). The read data carries DERR.
+       The error log holds code 9 with the requester, its TxnID and the read
+       slot, or code 10 with node 0, 128 + AWID and the entry.
      - read and write errors of the AXI port
    * - axi_write_order
      - A writeback whose memory write is held back 300 cycles, then a
@@ -526,7 +552,11 @@ Tests
        data a cycle before, in the same cycle as or a cycle after the
        response. OVERFLOW must be set each time. When the two arrive in
        different cycles the log must hold the earlier one, and when they
-       arrive together it must hold one of the two whole.
+       arrive together it must hold one of the two whole. On axi the ARID
+       does not name the entry, so the read is sent with ``exp_comp_ack``,
+       its entry is taken from the DBID of its data and its CompAck is held
+       until the errors are in. The ReadNoSnp rounds then use the snoop
+       response as well.
      - two errors from the flow engines in one cycle
    * - snoop_errors_back_to_back
      - A ReadUnique with DCT off of a line held in SD with four clean
@@ -554,6 +584,55 @@ Tests
        line, the first of them slowed by 600 cycles of memory latency. Its
        error completion must wait for the read ahead of it.
      - erroneous request waiting in a line chain
+   * - read_entry_reuse
+     - Fifty-nine ReadShared wait 3,000 cycles at memory, so that one
+       general entry is left. Three ReadOnce without CompAck, two from
+       requester 16 and one from requester 17, then take it in turn, each
+       with its memory data held 150 to 900 cycles. The model must see the
+       entry taken while the data of the read before is outstanding, by the
+       same requester and by another, and match every late data beat to its
+       own request. Four more such reads are then outstanding with
+       ``RHN_QUIESCE`` set, and ``RHN_STATUS``.IDLE must stay clear until
+       their data has reached the requesters. On dmt the reads are direct
+       reads that retire at the subordinate's ReadReceipt.
+     - entry reuse with read data outstanding, idle with read data due
+   * - home_read_same_line
+     - A home read held 600 cycles at memory (a ReadNoSnp of a line held UD,
+       or a ReadOnce), followed on its line by the holder's WriteBackFull, a
+       WriteUniqueFull, or a ReadUnique that snoops a sharer. The memory
+       write or second read must come after the held read's last beat, and
+       the held read returns the value from before the write. On axi the
+       WriteBackFull and WriteUniqueFull must complete, and the ReadUnique
+       must send its snoop, while the held read is outstanding.
+     - write and snooping read behind an outstanding home read
+   * - txdat_starved_reads
+     - TXDAT gets no credit for 500 cycles and TXRSP lane 0 none for the
+       first 200, while 96 I/O reads, ordered and unordered, four
+       ReadShared and a ReadUnique over a sharer return from memory. A
+       second ReadUnique of that line follows, and the first reader must
+       have its data before it is snooped. At least 16 reads must come back
+       from memory in the window, no more TXDAT flits may leave than the
+       credits held, and on axi RREADY must hold back at least one beat.
+     - read data queue full, ReadReceipt and RespSepData without credits
+   * - axi_read_error_retired
+     - ReadOnce and ReadNoSnp from the I/O requesters, ordered and
+       unordered, with SLVERR or DECERR on one beat and the data held 400
+       cycles while six ReadShared take entries (axi only). The entry must
+       retire before the data, the data carries DERR as Home read return on
+       axi gives it, and the log holds code 9 with the requester, its TxnID
+       and the read slot.
+     - read error after retirement
+   * - reset_mid_read
+     - Reset while 48 reads wait at memory with 400 to 600 cycles of
+       latency, the memory reset with the slice and every output low during
+       reset. In the first cycle after reset an APB read of ``RHN_ID``, a
+       request flit without a credit and, on axi, an R beat with an ID from
+       before the reset are offered. The beat must be taken once RREADY
+       rises and logged as code 8 with node 0 and the RID. The lines are
+       then read again, and on axi an R beat whose ID names no outstanding
+       read is offered while four reads are held at memory, with the same
+       log.
+     - reset with reads outstanding, R beat for a free read slot
 
 Coverage
 --------

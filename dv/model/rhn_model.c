@@ -1054,10 +1054,12 @@ static int read_returns_by_port(const txn_t *t) {
   return cfg.axi && t->mrd == MR_HOME && !t->mrd_merge && t->mrd_sent && !t->compack_want;
 }
 
+/* the AXI port sends each beat of a home read that is not merged as it arrives */
+static int port_sends_data(const txn_t *t) { return cfg.axi && t->mrd == MR_HOME && !t->mrd_merge && t->dat_op; }
+
 /* data the port sends carries DERR on a beat whose own R beat, or the first R beat of its burst, had an error */
 static int expected_data_err(const txn_t *t, int beat) {
-  if (cfg.axi && t->mrd == MR_HOME && !t->mrd_merge && t->dat_op)
-    return (t->mrd_err_beats & 1) || ((t->mrd_err_beats >> beat) & 1);
+  if (port_sends_data(t)) return (t->mrd_err_beats & 1) || ((t->mrd_err_beats >> beat) & 1);
   return t->data_err;
 }
 
@@ -1824,11 +1826,13 @@ void rhn_model_txdat(const rhn_dat_t *dat) {
     return;
   }
   if (dat->opcode != t->dat_op) fail("%s: data opcode 0x%x, expected 0x%x", txn_name(t), dat->opcode, t->dat_op);
-  if (!t->dat_ready) fail("%s: data sent before its value is known", txn_name(t));
+  if (port_sends_data(t)) {
+    if (!((t->mrd_beats >> beat) & 1)) fail("%s: data beat %d sent before memory returned it", txn_name(t), beat);
+  } else if (!t->dat_ready) {
+    fail("%s: data sent before its value is known", txn_name(t));
+  }
   if ((t->dat_beats >> beat) & 1) fail("%s: data beat %d sent twice", txn_name(t), beat);
   if (beat == 1 && !(t->dat_beats & 1)) fail("%s: data beat 1 sent before beat 0", txn_name(t));
-  if (t->mrd == MR_HOME && !t->mrd_merge && !((t->mrd_beats >> beat) & 1))
-    fail("%s: data beat %d sent before memory returned it", txn_name(t), beat);
   learn_entry(t, dat->dbid, "data");
   if (dat->src != cfg.home_nid || dat->home_nid != cfg.home_nid)
     fail("%s: data src %d home_nid %d", txn_name(t), dat->src, dat->home_nid);
@@ -1842,10 +1846,14 @@ void rhn_model_txdat(const rhn_dat_t *dat) {
       fail("%s: data beat %d resp_err %d, expected %d", txn_name(t), beat, dat->resp_err, want_err);
   }
   if (dat->be != 0xffffffffu) fail("%s: data be 0x%08x", txn_name(t), dat->be);
-  diff = t->data_err || t->data_undefined ? -1 : first_diff(dat->data, &t->dat_val[beat * 32], 0xffffffffu);
-  if (diff >= 0 && t->dat_ready)
-    fail("%s: data beat %d byte %d is 0x%02x, expected 0x%02x", txn_name(t), beat, diff, dat->data[diff],
-         t->dat_val[beat * 32 + diff]);
+  {
+    const uint8_t *want = port_sends_data(t) ? t->mrd_val : t->dat_val;
+    int known = port_sends_data(t) ? (t->mrd_beats >> beat) & 1 : t->dat_ready;
+    diff = t->data_err || t->data_undefined ? -1 : first_diff(dat->data, &want[beat * 32], 0xffffffffu);
+    if (diff >= 0 && known)
+      fail("%s: data beat %d byte %d is 0x%02x, expected 0x%02x", txn_name(t), beat, diff, dat->data[diff],
+           want[beat * 32 + diff]);
+  }
   t->dat_beats |= 1 << beat;
   advance(t);
   close_if_done(t);

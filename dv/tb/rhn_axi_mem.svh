@@ -104,6 +104,7 @@
 
     // RVALID waiting for RREADY, the most reads outstanding at once, and the R beat injected for a free slot
     longint r_held_cycles;
+    longint r_beats_taken;
     int r_held_run;
     int r_held_longest;
     int reads_peak;
@@ -318,6 +319,7 @@
       end else begin
         r_held_run = 0;
       end
+      if (out.rvalid && in.rready) r_beats_taken++;
       if (out.rvalid && in.rready && inject_driven) begin
         inject_driven = 0;
         inject_rid = -1;

@@ -162,6 +162,8 @@ package rhn_tb_pkg;
     bit data_sent;
     bit finished;
     longint issued;
+    bit ack_early;
+    bit ack_left;
   } txn_rec_t;
 
   // a cluster or I/O requester
@@ -197,6 +199,10 @@ package rhn_tb_pkg;
     bit hold_resends;
     bit hold_comp_acks;
     rsp_flit_t held_comp_acks[$];
+    // the next read with RespSepData sends its CompAck at once, ahead of its data
+    bit early_comp_ack;
+    longint early_ack_at;
+    longint data_done_at;
 
     function new(rhn_env parent, int node);
       env = parent;
@@ -372,6 +378,12 @@ package rhn_tb_pkg;
           txn[id_].resp = resp_int(flit.resp);
           txn[id_].dbid = int'(flit.dbid);
           txn[id_].ack_target = int'(flit.src_id);
+          if (early_comp_ack && txn[id_].exp_comp_ack && txn[id_].beats != 3) begin
+            early_comp_ack = 0;
+            early_ack_at = env.cycle;
+            txn[id_].ack_early = 1;
+            send_comp_ack(id_);
+          end
         end
         RspComp, RspCompDbidResp: begin
           last_dbid = int'(flit.dbid);
@@ -448,7 +460,12 @@ package rhn_tb_pkg;
         else if (rec.resp_sep && have_data) done = 1;
         if (!done) return;
         txn[id_].finished = 1;
+        data_done_at = env.cycle;
         if (rec.resp_err != int'(RespErrNderr)) read_done(id_);
+        if (rec.ack_early) begin
+          if (rec.ack_left) finish(id_);
+          return;
+        end
       end else begin
         if (!rec.comp) return;
         txn[id_].finished = 1;
@@ -554,7 +571,8 @@ package rhn_tb_pkg;
         if (ack_owner.exists(dbid)) begin
           int id_ = ack_owner[dbid];
           ack_owner.delete(dbid);
-          finish(id_);
+          if (txn[id_].ack_early && !txn[id_].finished) txn[id_].ack_left = 1;
+          else finish(id_);
         end
       end else begin
         snoop_sent(int'(flit.txn_id));

@@ -806,6 +806,8 @@ task automatic measure_window(int length, output real rate, output longint done,
   longint lat_start = env.latency_sum;
   longint io_start = env.completed_io;
   longint wb_start = env.completed_writeback;
+  longint held_start = AxiVariant ? env.axi.r_held_cycles : 0;
+  if (AxiVariant) env.axi.reads_peak = env.axi.reads.size();
   wait_cycles(length);
   done = env.completed - done_start;
   retries = retry_seen - retry_start;
@@ -823,6 +825,9 @@ task automatic measure_window(int length, output real rate, output longint done,
            requests ? 100.0 * real'(retries) / real'(requests) : 0.0, requests, real'(requests) / real'(length),
            real'(flits_out[ChRsp0] - rsp0_start) / real'(length), real'(flits_out[ChRsp1] - rsp1_start) / real'(length),
            real'(flits_out[ChDat] - dat_start) / real'(length));
+  if (AxiVariant)
+    $display("tb: at most %0d of %0d read slots in use at memory, RVALID waiting for RREADY %0d cycles",
+             env.axi.reads_peak, AxiReadSlots, env.axi.r_held_cycles - held_start);
 endtask
 
 task automatic test_throughput();

@@ -152,6 +152,8 @@ task automatic test_txdat_starved_reads();
   longint txdat_start;
   longint reads_start;
   longint held_start;
+  longint beats_start;
+  int beats_during;
   int txdat_during;
   int reads_during;
   int held_during;
@@ -168,8 +170,10 @@ task automatic test_txdat_starved_reads();
   txdat_start = flits_out[ChDat];
   reads_start = env.sub.reads_done;
   held_start = AxiVariant ? env.axi.r_held_cycles : 0;
+  beats_start = AxiVariant ? env.axi.r_beats_taken : 0;
   for (int i = 0; i < 96; i++)
     request(16 + i % 4, i % 3 == 0 ? ReqReadNoSnp : ReqReadOnce, line_of(4600 + i), i % 5 == 0 ? 2 : 0);
+  env.requester[3].early_comp_ack = 1;
   request(3, ReqReadUnique, shared_line);
   for (int node = 8; node < 12; node++) request(node, ReqReadShared, line_of(4700 + node));
   while (cycle - start < 200) @(posedge clk);
@@ -180,14 +184,29 @@ task automatic test_txdat_starved_reads();
   txdat_during = int'(flits_out[ChDat] - txdat_start);
   reads_during = env.sub.reads_done - reads_start;
   held_during = AxiVariant ? int'(env.axi.r_held_cycles - held_start) : 0;
+  beats_during = AxiVariant ? int'(env.axi.r_beats_taken - beats_start) : 0;
   credit_percent[ChDat] = 100;
   wait_quiet();
 
-  $display("tb: TXDAT without credits for 500 cycles: %0d TXDAT flits, %0d reads returned by memory, RVALID held %0d cycles (longest %0d)",
-           txdat_during, reads_during, held_during, AxiVariant ? env.axi.r_held_longest : 0);
+  $display("tb: TXDAT without credits for 500 cycles: %0d TXDAT flits, %0d reads and %0d R beats returned by memory, RVALID held %0d cycles (longest %0d)",
+           txdat_during, reads_during, beats_during, held_during, AxiVariant ? env.axi.r_held_longest : 0);
   if (txdat_during > MaxHeld) fail($sformatf("%0d TXDAT flits left on at most %0d credits", txdat_during, MaxHeld));
-  if (reads_during < 16) fail($sformatf("only %0d reads returned from memory while TXDAT was stopped", reads_during));
-  if (AxiVariant && held_during == 0) fail("RREADY never held back a read beat while TXDAT had no credits");
+
+  // on axi the port takes no more R beats than it sent on TXDAT and its queue of four holds; on dmt the data
+  // buffer takes every read
+  if (AxiVariant) begin
+    if (held_during == 0) fail("RREADY never held back a read beat while TXDAT had no credits");
+    if (beats_during > txdat_during + 4)
+      fail($sformatf("%0d R beats taken while only %0d TXDAT flits left, beyond the read data queue of four",
+                     beats_during, txdat_during));
+  end else if (reads_during < 16) begin
+    fail($sformatf("only %0d reads returned from memory while TXDAT was stopped", reads_during));
+  end
+  $display("tb: cluster 3 sent CompAck at cycle %0d after RespSepData, had its data at %0d, and was snooped at %0d",
+           env.requester[3].early_ack_at, env.requester[3].data_done_at, env.snoop_seen_at[shared_line]);
+  if (env.requester[3].early_ack_at == 0) fail("cluster 3 never sent its CompAck ahead of its data");
+  if (env.snoop_seen_at[shared_line] < env.requester[3].data_done_at)
+    fail("cluster 3 was snooped for the second ReadUnique before its own data had arrived");
   if (env.requester[4].get_state(shared_line) != CacheStUc || env.requester[3].get_state(shared_line) != CacheStI)
     fail("the second ReadUnique did not leave the line unique with its own requester");
 endtask
@@ -258,7 +277,12 @@ task automatic test_reset_mid_read();
   slow_memory(80, 160);
   env.sub.log_events = 1;
 `ifdef RHN_AXI
-  if (stale_rid >= 0) env.axi.inject_rid = stale_rid;
+  // The slice flags an R beat for a free read slot with an assertion, as the specification says, so assertions
+  // are off from here until the beat has been taken.
+  if (stale_rid >= 0) begin
+    $assertoff;
+    env.axi.inject_rid = stale_rid;
+  end
   running = 1;
 `endif
   @(posedge clk);
@@ -309,6 +333,8 @@ task automatic test_reset_mid_read();
   if (stale_rid >= 0) begin
     longint start = cycle;
     while (env.axi.injected_taken == 0 && cycle - start < 200) @(posedge clk);
+    wait_cycles(4);
+    $asserton;
     if (env.axi.injected_taken == 0) fail("the R beat offered after reset was never taken");
     else expect_error(8, int'(MemoryNodeId), stale_rid, stale_rid, "R beat for a free read slot after reset");
   end
@@ -329,8 +355,12 @@ task automatic test_reset_mid_read();
     for (int k = 0; k < 4; k++) wait_line_read(line_of(5100 + k), since);
     stale_rid = 0;
     while (env.axi.read_outstanding(axi_id_t'(stale_rid))) stale_rid++;
+    $assertoff;
     env.axi.inject_rid = stale_rid;
     while (env.axi.injected_taken == taken && cycle - since < 2000) @(posedge clk);
+    wait_cycles(4);
+    $asserton;
+    if (env.axi.injected_taken == taken) fail("the R beat for a free read slot was never taken");
     wait_quiet();
     expect_error(8, int'(MemoryNodeId), stale_rid, stale_rid, "R beat for a free read slot");
   end

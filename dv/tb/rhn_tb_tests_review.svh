@@ -517,6 +517,7 @@ task automatic test_throughput_saturation();
   mix_load(0, 4096);
   traffic_on = 1;
   wait_cycles(3000);
+  rhn_tb_probe_pkg::clear();
   fork
     measure_window(10000, rate, done, retries, requests);
     begin
@@ -529,6 +530,7 @@ task automatic test_throughput_saturation();
       end
     end
   join
+  rhn_tb_probe_pkg::report();
   traffic_on = 0;
   $display("tb: sustained throughput %0.3f at saturation, target 0.45; mean tracker occupancy %0.1f of 60 entries",
            rate, real'(live_sum) / real'(polls));
