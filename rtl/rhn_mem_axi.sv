@@ -7,6 +7,7 @@ module rhn_mem_axi
     parameter int unsigned ReadSlots = 64,
     parameter int unsigned WriteSlots = 32,
     parameter int unsigned ReturnDepth = 4,
+    parameter int unsigned RequestDepth = 4,
     parameter logic [SliceIdWidth-1:0] SliceId = 3'd0,
     parameter node_id_t HomeNodeId = 7'd32,
     parameter int unsigned AxiIdWidth = 7
@@ -295,9 +296,11 @@ module rhn_mem_axi
       '{slot: pick_slot, line: pick_line} :
       '{slot: free_slot, line: write_i.line};
 
+  // The address queues ride out short ARREADY and AWREADY gaps, so that a picked access whose own
+  // channel is stalled holds up the other channel less often.
   rhn_fifo #(
       .T(ar_req_t),
-      .Depth(2)
+      .Depth(RequestDepth)
   ) u_ar_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -315,7 +318,7 @@ module rhn_mem_axi
 
   rhn_fifo #(
       .T(aw_req_t),
-      .Depth(2)
+      .Depth(RequestDepth)
   ) u_aw_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -743,6 +746,7 @@ module rhn_mem_axi
   `RHN_ASSERT_INIT(ReadSlotsValid, ReadSlots >= 2 && ReadSlots <= MaxEntries
                                    && ReadSlots == 2 ** ReadSlotWidth)
   `RHN_ASSERT_INIT(ReturnDepthValid, ReturnDepth >= 2)
+  `RHN_ASSERT_INIT(RequestDepthValid, RequestDepth >= 2)
   `RHN_ASSERT_INIT(IdsFit, AxiIdWidth >= ReadSlotWidth && AxiIdWidth >= SlotWidth)
   `RHN_ASSERT_KNOWN(ReadValidKnown, read_valid_i)
   `RHN_ASSERT_KNOWN(WriteValidKnown, write_valid_i)
