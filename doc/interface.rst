@@ -488,8 +488,8 @@ peer on every port except the AXI ready inputs, the AXI request channels and
    * - ``m_axi_awready``, ``m_axi_wready``, ``m_axi_arready``
      - same cycle
      - The handshake completes in cycle *t*, as AXI requires. Each input
-       reaches only the pointers of a two-entry request queue and a flag
-       register.
+       reaches only the pointers of its queue (four requests on AR and AW,
+       two beats on W) and a flag register.
    * - ``m_axi_rvalid``, ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``,
        ``m_axi_rlast``
      - registered

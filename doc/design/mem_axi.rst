@@ -67,8 +67,11 @@ registered round-robin pick chooses among the queued accesses that wait for
 nothing, and the picked access goes first. A new job goes out in the cycle it
 is accepted when it waits for nothing, nothing is picked and its queue has
 room, so ARVALID or AWVALID rises in the next cycle. The AR and AW queues hold
-two requests each, so the AXI outputs come from flops and the ready inputs
-reach no logic but the queue pointers.
+``RequestDepth`` (4) requests each, so the AXI outputs come from flops and the
+ready inputs reach no logic but the queue pointers. The table has one issue
+port for both, and a picked access whose queue is full holds up the other
+channel. With two places a queue filled in a short ARREADY or AWREADY gap, and
+under random AXI backpressure the other channel then stalled behind it.
 
 A write is also put in the write-data queue (``rhn_mem_wdata``, shared with
 ``rhn_mem_dmt``) when it is pushed to the AW queue. The head write fetches beat 0 and then beat 1 from ``rhn_dbuf`` on
@@ -240,6 +243,9 @@ ports are those of ``rhn_top_axi`` with the same names.
    * - ``ReturnDepth``
      - 4
      - Beats in the read data queue.
+   * - ``RequestDepth``
+     - 4
+     - Requests in each of the AR and AW queues.
    * - ``HomeNodeId``
      - 32
      - ``src_id`` and ``home_nid`` of the TXDAT flits.
