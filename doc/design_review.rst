@@ -466,8 +466,8 @@ Home read return on axi. Each test or run is followed by its status on seed 1 un
        round-robin over the entries by ``rhn_flow``, not oldest first, because an age order over 64 entries
        would add a second arbiter to the read queue for a wait that the throughput tests show to be short.
      - ``throughput`` and ``throughput_saturation`` on axi, reporting peak slot use. ``throughput`` passes on
-       seeds 1 to 5 (0.486 to 0.493). ``throughput_saturation`` reaches 0.435 to 0.486 and misses on seeds 4
-       and 5 (see Known issues)
+       seeds 1 to 5 (0.486 to 0.493). ``throughput_saturation`` reaches 0.440 to 0.487 and misses on seed 4
+       (see Known issues)
    * - A2
      - Cluster 3's ReadUnique gets RespSepData after its snoops, while its memory data waits in the R queue
        because TXDAT has no credits. If cluster 3 sends CompAck then, the entry retires, and a later

@@ -14,12 +14,16 @@ Missed targets
 
    * - Item
      - Reason
-   * - Sustained throughput on axi
-     - ``make test VARIANT=axi TEST=throughput`` measures 0.446 line transactions a cycle on seed 1 against 0.45,
-       and ``throughput_saturation`` 0.427. On axi every read returns its data through the home, so a read entry
-       lives until both beats have left on TXDAT, where the dmt variant retires it at the subordinate's
-       ReadReceipt. Two attempts were made: the figure was 0.430 to 0.433 with 16 memory write slots and rose to
-       0.446 with 32. The dmt variant meets the target.
+   * - Sustained throughput on axi under AXI backpressure
+     - ``make test VARIANT=axi TEST=throughput`` meets the target on seeds 1 to 5 (0.486 to 0.493 line
+       transactions a cycle), and ``throughput_saturation`` on seeds 1, 2, 3 and 5 (0.459 to 0.487). It misses
+       on seed 4 with 0.440. That test runs the AXI memory with random backpressure, and seed 4 draws ARREADY in
+       44% and RVALID in 69% of the cycles. At 0.45 transactions a cycle the reads need about 0.66 R beats a
+       cycle, which keeps that R channel 96% busy, so reads queue at memory and hold their slots and entries.
+       Run without that backpressure (plusarg ``+AXI_BACKPRESSURE=0`` of the testbench), the same seeds reach
+       0.486 to 0.493. Two attempts were made on top of the read return: AXI address queues of four requests raised
+       seed 5 from 0.443 to 0.459 and seed 4 from 0.435 to 0.440, and queues of eight gave 0.439 on seed 4.
+       The queues of four were kept.
    * - Cover points
      - ``make coverage`` meets 90% of lines and branches over both variants, but the two cover points listed in
        ``dv/cov/known_miss.txt`` are not hit, each for the reason given there (a tail retiring inside a hazard
@@ -32,8 +36,7 @@ Missed targets
        ``rhn_mem_dmt`` were not started, because at most two units fit in the memory of the project machine at
        a time and detailed routing of one unit takes about two hours on two cores. ``rhn_dbuf`` has not yet run with its register files placed by
        hand, and ``rhn_mem_dmt`` not at 16 entries and 16 write slots. The axi units (``rhn_mem_axi``, and
-       ``rhn_cfg`` and ``rhn_flow`` without direct memory transfer) wait for a change to ``rhn_mem_axi`` and
-       were not run.
+       ``rhn_cfg`` and ``rhn_flow`` without direct memory transfer) were not run.
    * - Full-size synthesis
      - The ``make synth`` and ``make synth-units`` figures in the README were taken on an earlier revision of the
        RTL, before the port registers, the second filter request port, the 32 memory write slots and the sizing
@@ -60,10 +63,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - throughput (axi)
-     - Misses its target, see Sustained throughput on axi.
    * - throughput_saturation (axi)
-     - Misses the same target at saturation.
+     - Misses the target on seed 4, see Sustained throughput on axi under AXI backpressure.
    * - l2_errors, l2_reset_traffic, l2_first_cycle_after_reset (``make test BLOCK=l2``)
      - Each stops on an assertion: ``SlotsInRange`` of ``rhn_l2_cfg`` in l2_errors, and the overflow assertion
        of a transmit credit counter after reset in the two reset tests. The cause is not yet analysed.
@@ -102,12 +103,13 @@ Missing features and checks
        out ReadReceipt and ordering across lines, the number of memory read slots, the R queue and TXDAT
        arbitration, and reset.
    * - Read data returned through the AXI memory port
-     - The change that lets a home read's tracker entry retire before its data has left on TXDAT (read slots of
-       the memory port with return records, ARIDs naming slots, the read pending in the memory ordering table
-       until its last R beat) was reviewed (Design review, A1 to A7) and is checked by the message model, whose
-       default ``make model`` runs include it. The RTL, the specification's sections on retirement, memory
-       ordering and TxnIDs, the reference model and the tests of the change are not yet written, so the axi
-       variant still retires a home read after its data, and its throughput target stays missed.
+     - The axi variant returns home read data through read slots of ``rhn_mem_axi``, and the entry of such a
+       read retires as a direct read does (Rona-HN home node slice, Home read return on axi). ``make lint`` and
+       ``make elab`` were run on the two slice tops only, and ``make coverage``, ``make formal``, ``make
+       mutants``, ``make gate`` and ``make pnr`` have not been run since the change. No formal property covers
+       the read slots or the TXDAT arbitration, whose checks are concurrent assertions run in simulation. The
+       reduced layout build of ``rhn_mem_axi`` keeps 64 read slots, because ``ReadSlots`` is not passed from
+       the top.
    * - Cluster cache
      - The eight units of ``rhn_l2_top`` are joined and run under the cache's top-level testbench and C
        reference model (``make test BLOCK=l2``). The tests listed under Failing tests fail, so the hit and miss

@@ -101,7 +101,8 @@ the commits after them, differ only in documents and layout scripts that CI does
 
 This is release 1.0 of the slice. Every feature of the requirements is in the RTL of both variants and is
 exercised by top-level tests of both. The table gives every target beside its measured figure. Two targets
-are missed and listed in doc/known_issues.rst: the axi throughput, and the layout of every unit at both corners.
+are missed and listed in doc/known_issues.rst: the axi throughput at saturation on one seed of random AXI
+backpressure, and the layout of every unit at both corners.
 The full-size synthesis figures are from an earlier revision of the RTL. No known issue is a data corruption or a
 hang. Figures from the top-level testbench are for seeds 1 to 5 of the test named; every other test of
 `make test` runs on seed 1 and the random tests on seeds 1 to 3.
@@ -109,10 +110,11 @@ hang. Figures from the top-level testbench are for seeds 1 to 5 of the test name
 | figure | target | dmt | axi | make target |
 |---|---|---|---|---|
 | request in to memory read or forwarding snoop out, unloaded | at most 8 cycles | 8 cycles | 8 cycles | make test VARIANT=... TEST=latency |
-| sustained throughput, line transactions a cycle | at least 0.45 | 0.470 to 0.487 | 0.439 to 0.446, missed | make test VARIANT=... TEST=throughput |
+| sustained throughput, line transactions a cycle | at least 0.45 | 0.470 to 0.487 | 0.486 to 0.493 | make test VARIANT=... TEST=throughput |
+| the same at saturation, with random AXI backpressure on axi | at least 0.45 | 0.470 to 0.487 | 0.440 to 0.487, missed on seed 4 | make test VARIANT=... TEST=throughput_saturation |
 | mean wait for the filter lookup port and update port in that test | none | 3.0 to 6.4 and 1.1 cycles | | make test VARIANT=dmt TEST=throughput |
-| exit of a cluster holding 4,000 lines, 30% of them dirty | within 20,000 cycles | 12,632 to 12,844 cycles | 12,072 to 12,308 cycles | make test VARIANT=... TEST=domain_exit_under_load |
-| other requesters during the exit | at least 70% of their sustained figure | 80 to 81% | 79 to 82% | make test VARIANT=... TEST=domain_exit_under_load |
+| exit of a cluster holding 4,000 lines, 30% of them dirty | within 20,000 cycles | 12,632 to 12,844 cycles | 12,700 to 13,124 cycles | make test VARIANT=... TEST=domain_exit_under_load |
+| other requesters during the exit | at least 70% of their sustained figure | 80 to 81% | 82 to 84% | make test VARIANT=... TEST=domain_exit_under_load |
 | fairness: a retried requester is granted before a second grant to its class | holds | holds in retry_fairness | holds in retry_fairness | make test VARIANT=... TEST=retry_fairness |
 | fairness, proved | holds | proved at 4+2 and 8+4 requesters | | make formal |
 | formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass, 234 s with JOBS=2 | | make formal |
@@ -145,7 +147,7 @@ block. Every size is a parameter value of the shipped RTL.
 | rhn_sf_bank | 256 sets, 64 rows in the bank | 1,024 sets, 256 rows a bank |
 | rhn_flow | 16 entries | 64 entries |
 | rhn_mem_dmt | 16 entries, 16 write slots | 64 entries, 32 write slots |
-| rhn_mem_axi | 32 entries, 32 write slots | 64 entries, 32 write slots |
+| rhn_mem_axi | 32 entries, 64 read slots, 32 write slots | 64 entries, 64 read slots, 32 write slots |
 
 `rhn_flow` grows by about 2,000 cells an entry. `rhn_mem_dmt` keeps read state per entry and an ordering table
 with a row per entry and per write slot. At 32 entries it synthesizes to 49,006 cells with 32 write slots, 43,020
@@ -189,7 +191,7 @@ other run is the commit it was started on.
 
 Detailed routing of `rhn_ingress` took 8.2 GB and about two hours on two cores of the 23 GB project machine, so
 at most two units are laid out at a time: `rhn_ingress` and `rhn_snoop`, then `rhn_sf_bank` and `rhn_flow`,
-then `rhn_dbuf` and `rhn_mem_dmt`. The axi units wait for a change to `rhn_mem_axi`. An earlier attempt ran
+then `rhn_dbuf` and `rhn_mem_dmt`. The axi units have not been laid out. An earlier attempt ran
 every unit side by side, so detailed routing of `rhn_ingress` was killed for lack of memory and most other units
 were stopped after placement or clock tree synthesis. Its setup slack at the last stage each unit reached was
 positive, from +113.8 ps (`rhn_mem_dmt` at 32 entries and 32 write slots, clock tree) to +767.6 ps.
