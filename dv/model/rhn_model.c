@@ -14,6 +14,7 @@
 #define READ_SLOTS 64
 #define ENTRY_HISTORY 8
 #define NEVER UINT64_MAX
+#define FIRST_SNOOP_CYCLES 5
 
 /* directory state of one cluster */
 enum { DIR_I = 0, DIR_SC, DIR_SD, DIR_U };
@@ -1658,6 +1659,15 @@ static txn_t *find_for_line(line_t *ln, int entry, int what, int tgt, const char
       *link = named;
       t = named;
     }
+  }
+  /* a request's first snoop leaves several cycles after its flit, so a snoop sooner than that is a BI's */
+  if (t && t->kind == K_REQ && what == FIND_SNOOP && !t->started && now < t->t_arrive + FIRST_SNOOP_CYCLES) {
+    if (t->activated && !undo_activation(t)) {
+      fail("%s for line 0x%" PRIx64 " (entry %d) does not fit %s", name, ln->la, entry, txn_name(t));
+      return NULL;
+    }
+    if (!t->in_unactivated) unact_append(t);
+    t = NULL;
   }
   if (t) {
     t->confirmed = 1;

@@ -195,6 +195,7 @@ package rhn_tb_pkg;
     int last_dbid;
     int last_resp_err;
     int last_txn;
+    int dbid_of[longint];
     int snoops_answered;
     bit hold_resends;
     bit hold_comp_acks;
@@ -415,6 +416,7 @@ package rhn_tb_pkg;
       txn[id_].resp = resp_int(flit.resp);
       txn[id_].resp_err = int'(flit.resp_err);
       last_resp_err = int'(flit.resp_err);
+      dbid_of[txn[id_].la] = int'(flit.dbid);
       if (flit.opcode == DatCompData) begin
         last_dbid = int'(flit.dbid);
         txn[id_].comp = 1;

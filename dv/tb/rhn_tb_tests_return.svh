@@ -11,11 +11,9 @@ task automatic wait_line_read(longint la, longint since, int limit = 4000);
 endtask
 
 // Fifty-nine reads with CompAck wait 3,000 cycles at memory, so that the general pool keeps one free entry.
-// Three ReadOnce without CompAck then take it in turn while the data of the one before is held at memory.
+// Eight ReadOnce without CompAck then take it in turn while the data of the ones before is held at memory.
 task automatic test_read_entry_reuse();
-  longint reader_line[3] = '{line_of(4300), line_of(4301), line_of(4302)};
-  int reader[3] = '{16, 16, 17};
-  int hold[3] = '{900, 500, 150};
+  int reader[8] = '{16, 16, 17, 18, 18, 16, 19, 17};
   int same = rhn_dpi_entry_reuse(1);
   int other = rhn_dpi_entry_reuse(0);
   int early = rhn_dpi_early_retired();
@@ -32,10 +30,10 @@ task automatic test_read_entry_reuse();
   slow_memory(80, 160);
 
   since = cycle;
-  for (int k = 0; k < 3; k++) begin
-    env.sub.read_hold[reader_line[k]] = hold[k];
-    request(reader[k], ReqReadOnce, reader_line[k]);
-    wait_line_read(reader_line[k], since);
+  for (int k = 0; k < 8; k++) begin
+    env.sub.read_hold[line_of(4300 + k)] = 1600 - 150 * k;
+    request(reader[k], ReqReadOnce, line_of(4300 + k));
+    wait_line_read(line_of(4300 + k), since);
     wait_cycles(20);
   end
   wait_quiet();
@@ -44,9 +42,10 @@ task automatic test_read_entry_reuse();
   early = rhn_dpi_early_retired() - early;
   $display("tb: %0d reads retired before their data, entry reused with data outstanding %0d times by the same requester and %0d by another",
            early, same, other);
-  for (int k = 0; k < 3; k++)
-    $display("tb: ReadOnce of requester %0d read at cycle %0d, data from memory at cycle %0d", reader[k],
-             env.sub.event_at(MemReadIssued, reader_line[k], since), env.sub.event_at(MemReadDone, reader_line[k], since));
+  for (int k = 0; k < 8; k++)
+    $display("tb: ReadOnce of requester %0d read at cycle %0d, data from memory at cycle %0d, DBID %0d", reader[k],
+             env.sub.event_at(MemReadIssued, line_of(4300 + k), since),
+             env.sub.event_at(MemReadDone, line_of(4300 + k), since), env.requester[reader[k]].dbid_of[line_of(4300 + k)]);
   if (same == 0) fail("no entry was reused by the same requester while its read data was outstanding");
   if (other == 0) fail("no entry was reused by another requester while its read data was outstanding");
 
