@@ -158,7 +158,11 @@ Victims are predicted exactly in the directed filter tests. Runs with several
 misses in one bank at once accept a back-invalidation when it is seen, check
 that its line was not live, and check at the end that no set holds more lines
 than it has ways. In these runs a SnpCleanInvalid to a cluster whose exit is
-in progress is taken as a walker BI rather than a victim BI.
+in progress is taken as a walker BI rather than a victim BI. A snoop that
+leaves fewer than 5 cycles after the request flit of the line's head is
+never that request's own, so it is taken as a BI's. Because a BI is then
+told apart by timing alone, these runs compare entry lifetimes between
+requests only.
 
 A watchdog fails a test when no flit has moved for 20,000 cycles while work is
 outstanding. At the end of every test ``RHN_STATUS``.IDLE must be set within
@@ -591,10 +595,12 @@ Tests
        with its memory data held 150 to 900 cycles. The model must see the
        entry taken while the data of the read before is outstanding, by the
        same requester and by another, and match every late data beat to its
-       own request. Four more such reads are then outstanding with
+       own request. On dmt the reads are direct reads that retire at the
+       subordinate's ReadReceipt. Four more reads are then outstanding with
        ``RHN_QUIESCE`` set, and ``RHN_STATUS``.IDLE must stay clear until
-       their data has reached the requesters. On dmt the reads are direct
-       reads that retire at the subordinate's ReadReceipt.
+       their data has reached the requesters. They are home reads on both
+       variants, because the data of a direct read does not pass the
+       slice.
      - entry reuse with read data outstanding, idle with read data due
    * - home_read_same_line
      - A home read held 600 cycles at memory (a ReadNoSnp of a line held UD,
@@ -624,8 +630,9 @@ Tests
      - read error after retirement
    * - reset_mid_read
      - Reset while 48 reads wait at memory with 400 to 600 cycles of
-       latency, the memory reset with the slice and every output low during
-       reset. In the first cycle after reset an APB read of ``RHN_ID``, a
+       latency and TXDAT has had no credit for 450 to 650 cycles, so that
+       returned data waits in the slice, with the memory reset with the
+       slice and every output low during reset. In the first cycle after reset an APB read of ``RHN_ID``, a
        request flit without a credit and, on axi, an R beat with an ID from
        before the reset are offered. The beat must be taken once RREADY
        rises and logged as code 8 with node 0 and the RID. The lines are

@@ -15,6 +15,7 @@
 #define ENTRY_HISTORY 8
 #define NEVER UINT64_MAX
 #define FIRST_SNOOP_CYCLES 5
+#define PORT_RETURN_CYCLES 2
 
 /* directory state of one cluster */
 enum { DIR_I = 0, DIR_SC, DIR_SD, DIR_U };
@@ -146,6 +147,7 @@ struct txn {
   int mrd_receipt;
   int mrd_merge;
   int mrd_err_beats;
+  uint64_t mrd_beat_at[2];
   uint8_t mrd_val[RHN_LINE_BYTES];
 
   /* lane 0 responses */
@@ -514,6 +516,9 @@ static void check_entry_history(txn_t *t, int entry, const char *what) {
     txn_t *older, *newer;
     uint64_t start, end;
     if (!other || other == t) continue;
+    /* without exact victims a BI is told from a request's own snoop by timing alone, so only requests are
+       compared */
+    if (!cfg.exact_victims && (t->kind != K_REQ || other->kind != K_REQ)) continue;
     start = entry_start(t) > entry_start(other) ? entry_start(t) : entry_start(other);
     end = entry_end(t) < entry_end(other) ? entry_end(t) : entry_end(other);
     if (start < end) {
@@ -1035,7 +1040,7 @@ static void retire(txn_t *t) {
   t->retired = 1;
   t->retired_at = now;
   stat_paths[t->path]++;
-  if (t->mrd == MR_HOME && t->mrd_beats != 3) stat_early_retire++;
+  if ((t->mrd == MR_HOME && t->mrd_beats != 3) || (t->direct_op && t->direct_beats != 3)) stat_early_retire++;
   if (t->entry >= 0 && by_entry[t->entry] == t) by_entry[t->entry] = NULL;
   directory_update(t);
   trace("retire %s", txn_name(t));
@@ -1838,6 +1843,8 @@ void rhn_model_txdat(const rhn_dat_t *dat) {
   if (dat->opcode != t->dat_op) fail("%s: data opcode 0x%x, expected 0x%x", txn_name(t), dat->opcode, t->dat_op);
   if (port_sends_data(t)) {
     if (!((t->mrd_beats >> beat) & 1)) fail("%s: data beat %d sent before memory returned it", txn_name(t), beat);
+    else if (now < t->mrd_beat_at[beat] + PORT_RETURN_CYCLES)
+      fail("%s: data beat %d on TXDAT %d cycles after its R beat", txn_name(t), beat, (int)(now - t->mrd_beat_at[beat]));
   } else if (!t->dat_ready) {
     fail("%s: data sent before its value is known", txn_name(t));
   }
@@ -2154,6 +2161,7 @@ void rhn_model_sn_rxdat(const rhn_sndat_t *dat) {
     fail("%s: memory returned byte %d of beat %d as 0x%02x, expected 0x%02x (write order at the memory port)",
          txn_name(t), diff, beat, dat->data[diff], t->mrd_val[beat * 32 + diff]);
   t->mrd_beats |= 1 << beat;
+  t->mrd_beat_at[beat] = now;
   if (cfg.axi && t->mrd_beats == 3) {
     read_slots[t->read_slot] = NULL;
     t->ln->sn_busy--;

@@ -49,7 +49,9 @@ task automatic test_read_entry_reuse();
   if (same == 0) fail("no entry was reused by the same requester while its read data was outstanding");
   if (other == 0) fail("no entry was reused by another requester while its read data was outstanding");
 
-  // idle must wait for read data that no entry holds any more
+  // idle must wait for read data that no entry holds any more; on dmt these are home reads, since the data of a
+  // direct read does not pass the slice
+  if (!AxiVariant) set_config(AllRequesters, 0);
   for (int k = 0; k < 4; k++) env.sub.read_hold[line_of(4310 + k)] = 600;
   since = cycle;
   for (int k = 0; k < 4; k++) request(16 + k, ReqReadOnce, line_of(4310 + k));
@@ -244,8 +246,9 @@ task automatic test_axi_read_error_retired();
   end
 endtask
 
-// A reset while reads wait at memory. The memory is reset with the slice. In the first cycle after the reset an
-// APB read, a request flit without a credit and, on axi, an R beat with an ID from before the reset are offered.
+// A reset while reads wait at memory and TXDAT has had no credit for 450 cycles or more, so that returned data
+// waits in the slice. The memory is reset with the slice. In the first cycle after the reset an APB read, a request flit
+// without a credit and, on axi, an R beat with an ID from before the reset are offered.
 task automatic test_reset_mid_read();
   logic [31:0] id;
   logic [31:0] expected_id;
@@ -258,7 +261,10 @@ task automatic test_reset_mid_read();
   slow_memory(400, 600);
   for (int node = 16; node < 20; node++) env.requester[node].max_outstanding = 16;
   for (int i = 0; i < 48; i++) request(i < 16 ? i : 16 + i % 4, i < 16 ? ReqReadShared : ReqReadOnce, line_of(5000 + i));
-  wait_cycles(250);
+  wait_cycles(100);
+  credit_percent[ChDat] = 0;
+  wait_cycles(450 + env.rng.range(0, 200));
+  if (AxiVariant) $display("tb: RVALID waited %0d cycles for RREADY before the reset", env.axi.r_held_cycles);
   $display("tb: reset with %0d reads outstanding at memory", env.sub.reads_outstanding());
   if (env.sub.reads_outstanding() == 0) fail("no read outstanding at memory when the reset came");
   else if (AxiVariant) stale_rid = int'(env.axi.reads[0].id);
@@ -273,6 +279,7 @@ task automatic test_reset_mid_read();
       fail("an output is active while the slice is in reset");
   end
   restart_env();
+  credit_percent[ChDat] = 100;
   slow_memory(80, 160);
   env.sub.log_events = 1;
 `ifdef RHN_AXI
@@ -342,7 +349,7 @@ task automatic test_reset_mid_read();
   // the lines read before the reset, read again
   for (int i = 0; i < 48; i++) request(i < 16 ? i : 16 + i % 4, i < 16 ? ReqReadShared : ReqReadOnce, line_of(5000 + i));
   wait_quiet();
-  if (flits_out[ChDat] == 0) fail("no data after the reset");
+  if (env.completed < 48) fail($sformatf("only %0d of 48 reads completed after the reset", env.completed));
 
 `ifdef RHN_AXI
   // an R beat whose ID names no outstanding read, with reads of other IDs in flight
