@@ -618,7 +618,14 @@ Tests
        second ReadUnique of that line follows, and the first reader must
        have its data before it is snooped. At least 16 reads must come back
        from memory in the window, no more TXDAT flits may leave than the
-       credits held, and on axi RREADY must hold back at least one beat.
+       credits held, and on axi RREADY must hold back at least one beat and
+       no more R beats may be taken than have left on TXDAT plus the four of
+       the read data queue. Cluster 3 sends its CompAck as soon as it has
+       RespSepData, ahead of its data, so that its entry must still wait
+       for the data to leave TXDAT before the second ReadUnique starts. Then
+       8,000 cycles of random traffic on 256 lines with DMT off run while
+       TXDAT stops for 50 to 400 cycles at a time, by withheld credits or by
+       flits left unconsumed.
      - read data queue full, ReadReceipt and RespSepData without credits
    * - axi_read_error_retired
      - ReadOnce and ReadNoSnp from the I/O requesters, ordered and

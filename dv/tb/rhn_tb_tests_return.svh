@@ -210,6 +210,33 @@ task automatic test_txdat_starved_reads();
     fail("cluster 3 was snooped for the second ReadUnique before its own data had arrived");
   if (env.requester[4].get_state(shared_line) != CacheStUc || env.requester[3].get_state(shared_line) != CacheStI)
     fail("the second ReadUnique did not leave the line unique with its own requester");
+
+  // random traffic with TXDAT stopped in bursts, by withheld credits or by flits left unconsumed
+  begin
+    longint stop;
+    int stalls = 0;
+    for (int i = 0; i < 256; i++) env.lines.push_back(line_of(5200 + i * 37));
+    for (int i = 0; i < 32; i++) env.io_lines.push_back(line_of(100000 + i));
+    env.snoop_random = 1;
+    set_config(env.rng.next() & AllRequesters, 0);
+    held_start = AxiVariant ? env.axi.r_held_cycles : 0;
+    issue_percent = 15;
+    traffic_on = 1;
+    stop = cycle + 8000;
+    while (cycle < stop) begin
+      wait_cycles(env.rng.range(20, 300));
+      if (env.rng.chance(50)) consume_percent[ChDat] = 0;
+      else credit_percent[ChDat] = 0;
+      wait_cycles(env.rng.range(50, 400));
+      consume_percent[ChDat] = 100;
+      credit_percent[ChDat] = 100;
+      stalls++;
+    end
+    traffic_on = 0;
+    wait_quiet();
+    $display("tb: random traffic with %0d TXDAT stops, RVALID held %0d cycles, %0d requests completed", stalls,
+             AxiVariant ? int'(env.axi.r_held_cycles - held_start) : 0, env.completed);
+  end
 endtask
 
 // An I/O read without CompAck whose memory data carries SLVERR or DECERR, held at memory until after its entry
