@@ -629,11 +629,14 @@ Tests
      - read data queue full, ReadReceipt and RespSepData without credits
    * - axi_read_error_retired
      - ReadOnce and ReadNoSnp from the I/O requesters, ordered and
-       unordered, with SLVERR or DECERR on one beat and the data held 400
-       cycles while six ReadShared take entries (axi only). The entry must
-       retire before the data, the data carries DERR as Home read return on
-       axi gives it, and the log holds code 9 with the requester, its TxnID
-       and the read slot.
+       unordered, with SLVERR or DECERR on the first or the second beat and
+       the data held 400 cycles while six ReadShared take entries (axi
+       only). The entry must retire before the data, the data carries DERR
+       as Home read return on axi gives it, and the log holds code 9 with
+       the requester, its TxnID and the read slot. A ReadClean merged with
+       partial snoop data from the holder's WriteBackPtl then gets SLVERR on
+       its second beat and must carry DERR on both beats, with the same
+       log.
      - read error after retirement
    * - reset_mid_read
      - Reset while 48 reads wait at memory with 400 to 600 cycles of

@@ -114,6 +114,7 @@
 
     // injected errors: next read (on one beat) and next write, SLVERR or DECERR
     logic [1:0] read_error_resp;
+    int read_error_beat;
     logic [1:0] write_error_resp;
     int last_read_error_id;
     int last_write_error_id;
@@ -133,6 +134,7 @@
       b_valid_percent = 100;
       interleave_percent = 0;
       read_error_resp = AxiSlvErr;
+      read_error_beat = -1;
       write_error_resp = AxiSlvErr;
       last_read_error_id = -1;
       last_write_error_id = -1;
@@ -244,7 +246,7 @@
         read.error_resp = AxiOkay;
         if (fail_reads > 0) begin
           fail_reads--;
-          read.error_beat = env.rng.range(0, 1);
+          read.error_beat = read_error_beat >= 0 ? read_error_beat : env.rng.range(0, 1);
           read.error_resp = read_error_resp;
           last_read_error_id = int'(in.arid);
         end

@@ -239,8 +239,9 @@ task automatic test_txdat_starved_reads();
   end
 endtask
 
-// An I/O read without CompAck whose memory data carries SLVERR or DECERR, held at memory until after its entry
-// has retired and been given to other requests.
+// An I/O read without CompAck whose memory data carries SLVERR or DECERR on its first or second beat, held at
+// memory until after its entry has retired and been given to other requests. Then a home read merged with partial
+// snoop data, whose second beat carries the error.
 task automatic test_axi_read_error_retired();
   logic [1:0] codes[2] = '{AxiSlvErr, AxiDecErr};
   set_config(AllRequesters, 0);
@@ -254,6 +255,7 @@ task automatic test_axi_read_error_retired();
     longint since;
 
     env.axi.read_error_resp = codes[round % 2];
+    env.axi.read_error_beat = round == 1 || round == 2;
     env.sub.fail_reads = 1;
     env.sub.read_hold[la] = 400;
     since = cycle;
@@ -270,6 +272,26 @@ task automatic test_axi_read_error_retired();
     if (env.requester[reader].last_resp_err != int'(RespErrDerr))
       fail($sformatf("RRESP %0d not passed on as DERR", codes[round % 2]));
     expect_error(9, reader, txn, env.axi.last_read_error_id, "AXI read error on a retired entry");
+  end
+
+  // the merged line carries DERR on both beats
+  begin
+    longint la = line_of(4808);
+    int partial = rhn_dpi_path_count(PathSnoopPartial);
+    set_config(0, 0);
+    request_wait(5, ReqReadUnique, la);
+    store_random(5, la);
+    env.axi.read_error_resp = AxiSlvErr;
+    env.axi.read_error_beat = 1;
+    env.sub.fail_reads = 1;
+    request(6, ReqReadClean, la);
+    wait_cycles(1);
+    request(5, ReqWriteBackPtl, la);
+    wait_quiet();
+    expect_path(PathSnoopPartial, partial, 1, "read merged with partial snoop data");
+    if (env.requester[6].last_resp_err != int'(RespErrDerr)) fail("merged read with an R error not passed on as DERR");
+    expect_error(9, 6, env.requester[6].last_txn, env.axi.last_read_error_id, "AXI read error on a merged read");
+    env.axi.read_error_beat = -1;
   end
 endtask
 
