@@ -590,12 +590,13 @@ Tests
      - erroneous request waiting in a line chain
    * - read_entry_reuse
      - Fifty-nine ReadShared wait 3,000 cycles at memory, so that one
-       general entry is left. Three ReadOnce without CompAck, two from
-       requester 16 and one from requester 17, then take it in turn, each
-       with its memory data held 150 to 900 cycles. The model must see the
-       entry taken while the data of the read before is outstanding, by the
-       same requester and by another, and match every late data beat to its
-       own request. On dmt the reads are direct reads that retire at the
+       general entry is left. Eight ReadOnce without CompAck from the four
+       I/O requesters then take it in turn, each with its memory data held
+       550 to 1,600 cycles. On axi the fifty-nine reads also hold read
+       slots, so from the sixth ReadOnce on a read waits for a slot. The
+       model must see an entry taken while the data of an earlier read of
+       it is outstanding, by the same requester and by another, and match
+       every late data beat to its own request. On dmt the reads are direct reads that retire at the
        subordinate's ReadReceipt. Four more reads are then outstanding with
        ``RHN_QUIESCE`` set, and ``RHN_STATUS``.IDLE must stay clear until
        their data has reached the requesters. They are home reads on both
@@ -616,11 +617,11 @@ Tests
        first 200, while 96 I/O reads, ordered and unordered, four
        ReadShared and a ReadUnique over a sharer return from memory. A
        second ReadUnique of that line follows, and the first reader must
-       have its data before it is snooped. At least 16 reads must come back
-       from memory in the window, no more TXDAT flits may leave than the
-       credits held, and on axi RREADY must hold back at least one beat and
-       no more R beats may be taken than have left on TXDAT plus the four of
-       the read data queue. Cluster 3 sends its CompAck as soon as it has
+       have its data before it is snooped. No more TXDAT flits may leave
+       than the credits held. On dmt at least 16 reads must come back from
+       memory in the window. On axi RREADY must hold back at least one beat,
+       and no more R beats may be taken than have left on TXDAT plus the
+       four of the read data queue. Cluster 3 sends its CompAck as soon as it has
        RespSepData, ahead of its data, so that its entry must still wait
        for the data to leave TXDAT before the second ReadUnique starts. Then
        8,000 cycles of random traffic on 256 lines with DMT off run while

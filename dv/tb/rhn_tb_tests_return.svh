@@ -49,8 +49,8 @@ task automatic test_read_entry_reuse();
   if (same == 0) fail("no entry was reused by the same requester while its read data was outstanding");
   if (other == 0) fail("no entry was reused by another requester while its read data was outstanding");
 
-  // idle must wait for read data that no entry holds any more; on dmt these are home reads, since the data of a
-  // direct read does not pass the slice
+  // Idle must wait for read data that no entry holds any more. The reads are home reads on dmt, because the data
+  // of a direct read does not pass the slice.
   if (!AxiVariant) set_config(AllRequesters, 0);
   for (int k = 0; k < 4; k++) env.sub.read_hold[line_of(4310 + k)] = 600;
   since = cycle;
