@@ -563,7 +563,10 @@ module rhn_tb;
     end
 
 `ifdef RHN_AXI
-    axi_out <= running ? env.axi.out : '0;
+    // While the testbench pauses the memory holds its outputs, so a valid waiting for its ready stays up until
+    // the memory is reset with the slice.
+    if (running) axi_out <= env.axi.out;
+    else if (!rst_n) axi_out <= '0;
 `endif
 
     // credits toward the slice
