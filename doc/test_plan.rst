@@ -158,7 +158,11 @@ Victims are predicted exactly in the directed filter tests. Runs with several
 misses in one bank at once accept a back-invalidation when it is seen, check
 that its line was not live, and check at the end that no set holds more lines
 than it has ways. In these runs a SnpCleanInvalid to a cluster whose exit is
-in progress is taken as a walker BI rather than a victim BI.
+in progress is taken as a walker BI rather than a victim BI. A snoop that
+leaves fewer than 5 cycles after the request flit of the line's head is
+never that request's own, so it is taken as a BI's. Because a BI is then
+told apart by timing alone, these runs compare entry lifetimes between
+requests only.
 
 A watchdog fails a test when no flit has moved for 20,000 cycles while work is
 outstanding. At the end of every test ``RHN_STATUS``.IDLE must be set within
@@ -586,15 +590,18 @@ Tests
      - erroneous request waiting in a line chain
    * - read_entry_reuse
      - Fifty-nine ReadShared wait 3,000 cycles at memory, so that one
-       general entry is left. Three ReadOnce without CompAck, two from
-       requester 16 and one from requester 17, then take it in turn, each
-       with its memory data held 150 to 900 cycles. The model must see the
-       entry taken while the data of the read before is outstanding, by the
-       same requester and by another, and match every late data beat to its
-       own request. Four more such reads are then outstanding with
+       general entry is left. Eight ReadOnce without CompAck from the four
+       I/O requesters then take it in turn, each with its memory data held
+       550 to 1,600 cycles. On axi the fifty-nine reads also hold read
+       slots, so from the sixth ReadOnce on a read waits for a slot. The
+       model must see an entry taken while the data of an earlier read of
+       it is outstanding, by the same requester and by another, and match
+       every late data beat to its own request. On dmt the reads are direct reads that retire at the
+       subordinate's ReadReceipt. Four more reads are then outstanding with
        ``RHN_QUIESCE`` set, and ``RHN_STATUS``.IDLE must stay clear until
-       their data has reached the requesters. On dmt the reads are direct
-       reads that retire at the subordinate's ReadReceipt.
+       their data has reached the requesters. They are home reads on both
+       variants, because the data of a direct read does not pass the
+       slice.
      - entry reuse with read data outstanding, idle with read data due
    * - home_read_same_line
      - A home read held 600 cycles at memory (a ReadNoSnp of a line held UD,
@@ -610,22 +617,33 @@ Tests
        first 200, while 96 I/O reads, ordered and unordered, four
        ReadShared and a ReadUnique over a sharer return from memory. A
        second ReadUnique of that line follows, and the first reader must
-       have its data before it is snooped. At least 16 reads must come back
-       from memory in the window, no more TXDAT flits may leave than the
-       credits held, and on axi RREADY must hold back at least one beat.
+       have its data before it is snooped. No more TXDAT flits may leave
+       than the credits held. On dmt at least 16 reads must come back from
+       memory in the window. On axi RREADY must hold back at least one beat,
+       and no more R beats may be taken than have left on TXDAT plus the
+       four of the read data queue. Cluster 3 sends its CompAck as soon as it has
+       RespSepData, ahead of its data, so that its entry must still wait
+       for the data to leave TXDAT before the second ReadUnique starts. Then
+       8,000 cycles of random traffic on 256 lines with DMT off run while
+       TXDAT stops for 50 to 400 cycles at a time, by withheld credits or by
+       flits left unconsumed.
      - read data queue full, ReadReceipt and RespSepData without credits
    * - axi_read_error_retired
      - ReadOnce and ReadNoSnp from the I/O requesters, ordered and
-       unordered, with SLVERR or DECERR on one beat and the data held 400
-       cycles while six ReadShared take entries (axi only). The entry must
-       retire before the data, the data carries DERR as Home read return on
-       axi gives it, and the log holds code 9 with the requester, its TxnID
-       and the read slot.
+       unordered, with SLVERR or DECERR on the first or the second beat and
+       the data held 400 cycles while six ReadShared take entries (axi
+       only). The entry must retire before the data, the data carries DERR
+       as Home read return on axi gives it, and the log holds code 9 with
+       the requester, its TxnID and the read slot. A ReadClean merged with
+       partial snoop data from the holder's WriteBackPtl then gets SLVERR on
+       its second beat and must carry DERR on both beats, with the same
+       log.
      - read error after retirement
    * - reset_mid_read
      - Reset while 48 reads wait at memory with 400 to 600 cycles of
-       latency, the memory reset with the slice and every output low during
-       reset. In the first cycle after reset an APB read of ``RHN_ID``, a
+       latency and TXDAT has had no credit for 450 to 650 cycles, so that
+       returned data waits in the slice, with the memory reset with the
+       slice and every output low during reset. In the first cycle after reset an APB read of ``RHN_ID``, a
        request flit without a credit and, on axi, an R beat with an ID from
        before the reset are offered. The beat must be taken once RREADY
        rises and logged as code 8 with node 0 and the RID. The lines are

@@ -11,11 +11,9 @@ task automatic wait_line_read(longint la, longint since, int limit = 4000);
 endtask
 
 // Fifty-nine reads with CompAck wait 3,000 cycles at memory, so that the general pool keeps one free entry.
-// Three ReadOnce without CompAck then take it in turn while the data of the one before is held at memory.
+// Eight ReadOnce without CompAck then take it in turn while the data of the ones before is held at memory.
 task automatic test_read_entry_reuse();
-  longint reader_line[3] = '{line_of(4300), line_of(4301), line_of(4302)};
-  int reader[3] = '{16, 16, 17};
-  int hold[3] = '{900, 500, 150};
+  int reader[8] = '{16, 16, 17, 18, 18, 16, 19, 17};
   int same = rhn_dpi_entry_reuse(1);
   int other = rhn_dpi_entry_reuse(0);
   int early = rhn_dpi_early_retired();
@@ -32,10 +30,10 @@ task automatic test_read_entry_reuse();
   slow_memory(80, 160);
 
   since = cycle;
-  for (int k = 0; k < 3; k++) begin
-    env.sub.read_hold[reader_line[k]] = hold[k];
-    request(reader[k], ReqReadOnce, reader_line[k]);
-    wait_line_read(reader_line[k], since);
+  for (int k = 0; k < 8; k++) begin
+    env.sub.read_hold[line_of(4300 + k)] = 1600 - 150 * k;
+    request(reader[k], ReqReadOnce, line_of(4300 + k));
+    wait_line_read(line_of(4300 + k), since);
     wait_cycles(20);
   end
   wait_quiet();
@@ -44,13 +42,16 @@ task automatic test_read_entry_reuse();
   early = rhn_dpi_early_retired() - early;
   $display("tb: %0d reads retired before their data, entry reused with data outstanding %0d times by the same requester and %0d by another",
            early, same, other);
-  for (int k = 0; k < 3; k++)
-    $display("tb: ReadOnce of requester %0d read at cycle %0d, data from memory at cycle %0d", reader[k],
-             env.sub.event_at(MemReadIssued, reader_line[k], since), env.sub.event_at(MemReadDone, reader_line[k], since));
+  for (int k = 0; k < 8; k++)
+    $display("tb: ReadOnce of requester %0d read at cycle %0d, data from memory at cycle %0d, DBID %0d", reader[k],
+             env.sub.event_at(MemReadIssued, line_of(4300 + k), since),
+             env.sub.event_at(MemReadDone, line_of(4300 + k), since), env.requester[reader[k]].dbid_of[line_of(4300 + k)]);
   if (same == 0) fail("no entry was reused by the same requester while its read data was outstanding");
   if (other == 0) fail("no entry was reused by another requester while its read data was outstanding");
 
-  // idle must wait for read data that no entry holds any more
+  // Idle must wait for read data that no entry holds any more. The reads are home reads on dmt, because the data
+  // of a direct read does not pass the slice.
+  if (!AxiVariant) set_config(AllRequesters, 0);
   for (int k = 0; k < 4; k++) env.sub.read_hold[line_of(4310 + k)] = 600;
   since = cycle;
   for (int k = 0; k < 4; k++) request(16 + k, ReqReadOnce, line_of(4310 + k));
@@ -209,10 +210,38 @@ task automatic test_txdat_starved_reads();
     fail("cluster 3 was snooped for the second ReadUnique before its own data had arrived");
   if (env.requester[4].get_state(shared_line) != CacheStUc || env.requester[3].get_state(shared_line) != CacheStI)
     fail("the second ReadUnique did not leave the line unique with its own requester");
+
+  // random traffic with TXDAT stopped in bursts, by withheld credits or by flits left unconsumed
+  begin
+    longint stop;
+    int stalls = 0;
+    for (int i = 0; i < 256; i++) env.lines.push_back(line_of(5200 + i * 37));
+    for (int i = 0; i < 32; i++) env.io_lines.push_back(line_of(100000 + i));
+    env.snoop_random = 1;
+    set_config(env.rng.next() & AllRequesters, 0);
+    held_start = AxiVariant ? env.axi.r_held_cycles : 0;
+    issue_percent = 15;
+    traffic_on = 1;
+    stop = cycle + 8000;
+    while (cycle < stop) begin
+      wait_cycles(env.rng.range(20, 300));
+      if (env.rng.chance(50)) consume_percent[ChDat] = 0;
+      else credit_percent[ChDat] = 0;
+      wait_cycles(env.rng.range(50, 400));
+      consume_percent[ChDat] = 100;
+      credit_percent[ChDat] = 100;
+      stalls++;
+    end
+    traffic_on = 0;
+    wait_quiet();
+    $display("tb: random traffic with %0d TXDAT stops, RVALID held %0d cycles, %0d requests completed", stalls,
+             AxiVariant ? int'(env.axi.r_held_cycles - held_start) : 0, env.completed);
+  end
 endtask
 
-// An I/O read without CompAck whose memory data carries SLVERR or DECERR, held at memory until after its entry
-// has retired and been given to other requests.
+// An I/O read without CompAck whose memory data carries SLVERR or DECERR on its first or second beat, held at
+// memory until after its entry has retired and been given to other requests. Then a home read merged with partial
+// snoop data, whose second beat carries the error.
 task automatic test_axi_read_error_retired();
   logic [1:0] codes[2] = '{AxiSlvErr, AxiDecErr};
   set_config(AllRequesters, 0);
@@ -226,6 +255,7 @@ task automatic test_axi_read_error_retired();
     longint since;
 
     env.axi.read_error_resp = codes[round % 2];
+    env.axi.read_error_beat = round == 1 || round == 2;
     env.sub.fail_reads = 1;
     env.sub.read_hold[la] = 400;
     since = cycle;
@@ -243,10 +273,31 @@ task automatic test_axi_read_error_retired();
       fail($sformatf("RRESP %0d not passed on as DERR", codes[round % 2]));
     expect_error(9, reader, txn, env.axi.last_read_error_id, "AXI read error on a retired entry");
   end
+
+  // the merged line carries DERR on both beats
+  begin
+    longint la = line_of(4808);
+    int partial = rhn_dpi_path_count(PathSnoopPartial);
+    set_config(0, 0);
+    request_wait(5, ReqReadUnique, la);
+    store_random(5, la);
+    env.axi.read_error_resp = AxiSlvErr;
+    env.axi.read_error_beat = 1;
+    env.sub.fail_reads = 1;
+    request(6, ReqReadClean, la);
+    wait_cycles(1);
+    request(5, ReqWriteBackPtl, la);
+    wait_quiet();
+    expect_path(PathSnoopPartial, partial, 1, "read merged with partial snoop data");
+    if (env.requester[6].last_resp_err != int'(RespErrDerr)) fail("merged read with an R error not passed on as DERR");
+    expect_error(9, 6, env.requester[6].last_txn, env.axi.last_read_error_id, "AXI read error on a merged read");
+    env.axi.read_error_beat = -1;
+  end
 endtask
 
-// A reset while reads wait at memory. The memory is reset with the slice. In the first cycle after the reset an
-// APB read, a request flit without a credit and, on axi, an R beat with an ID from before the reset are offered.
+// A reset while reads wait at memory and TXDAT has had no credit for 450 cycles or more, so that returned data
+// waits in the slice. The memory is reset with the slice. In the first cycle after the reset an APB read, a request flit
+// without a credit and, on axi, an R beat with an ID from before the reset are offered.
 task automatic test_reset_mid_read();
   logic [31:0] id;
   logic [31:0] expected_id;
@@ -259,7 +310,10 @@ task automatic test_reset_mid_read();
   slow_memory(400, 600);
   for (int node = 16; node < 20; node++) env.requester[node].max_outstanding = 16;
   for (int i = 0; i < 48; i++) request(i < 16 ? i : 16 + i % 4, i < 16 ? ReqReadShared : ReqReadOnce, line_of(5000 + i));
-  wait_cycles(250);
+  wait_cycles(100);
+  credit_percent[ChDat] = 0;
+  wait_cycles(450 + env.rng.range(0, 200));
+  if (AxiVariant) $display("tb: RVALID waited %0d cycles for RREADY before the reset", env.axi.r_held_cycles);
   $display("tb: reset with %0d reads outstanding at memory", env.sub.reads_outstanding());
   if (env.sub.reads_outstanding() == 0) fail("no read outstanding at memory when the reset came");
   else if (AxiVariant) stale_rid = int'(env.axi.reads[0].id);
@@ -274,6 +328,7 @@ task automatic test_reset_mid_read();
       fail("an output is active while the slice is in reset");
   end
   restart_env();
+  credit_percent[ChDat] = 100;
   slow_memory(80, 160);
   env.sub.log_events = 1;
 `ifdef RHN_AXI
@@ -343,7 +398,7 @@ task automatic test_reset_mid_read();
   // the lines read before the reset, read again
   for (int i = 0; i < 48; i++) request(i < 16 ? i : 16 + i % 4, i < 16 ? ReqReadShared : ReqReadOnce, line_of(5000 + i));
   wait_quiet();
-  if (flits_out[ChDat] == 0) fail("no data after the reset");
+  if (env.completed < 48) fail($sformatf("only %0d of 48 reads completed after the reset", env.completed));
 
 `ifdef RHN_AXI
   // an R beat whose ID names no outstanding read, with reads of other IDs in flight
