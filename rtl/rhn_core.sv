@@ -530,8 +530,8 @@ module rhn_core
   `RHN_ASSERT_KNOWN(mem_wr_valid_known, mem_wr_valid_o)
   `RHN_ASSERT_KNOWN(mem_event_valid_known, {mem_data_valid_i, mem_receipt_valid_i,
                                             mem_accept_valid_i, mem_write_sent_valid_i,
-                                            mem_dbuf_valid_i, mem_wr_req_valid_i,
-                                            mem_sent_valid_i, mem_txdat_valid_i})
+                                            mem_dbuf_valid_i, mem_wr_req_valid_i, mem_sent_valid_i,
+                                            mem_txdat_valid_i})
   if (!PortReturn) begin : gen_entry_return
     `RHN_ASSERT(mem_return_unused, !mem_txdat_valid_i && !mem_sent_valid_i)
   end

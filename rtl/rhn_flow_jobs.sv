@@ -182,10 +182,9 @@ module rhn_flow_jobs
 
   // A home read that is not merged leaves its data to the memory port, which needs the
   // requester's fields. Only entries that wait for CompAck hear when the data has left.
-  function automatic mem_return_t return_record(mem_read_kind_e kind, logic merge,
-                                                logic ack_expected, node_id_t src_id,
-                                                txn_id_t txn_id, logic separate,
-                                                cache_state_e grant);
+  function automatic mem_return_t return_record(
+      mem_read_kind_e kind, logic merge, logic ack_expected, node_id_t src_id, txn_id_t txn_id,
+      logic separate, cache_state_e grant);
     mem_return_t record;
     record = '{
         to_requester: PortReturn && kind == MemReadHome && !merge,
@@ -488,7 +487,7 @@ module rhn_flow_jobs
       .ready_i         (mem_read_ready_i)
   );
 
-  assign mem_read_o   = mrd_head.job;
+  assign mem_read_o = mrd_head.job;
   assign mem_return_o = mrd_head.ret;
 
   assign mrd_sent_hot_o = hot(mrd_pick_sent, mrd_pick_entry);

@@ -63,8 +63,7 @@ module rhn_ingress_txdat
   `RHN_ASSERT_STABLE_HANDSHAKE(BufferHandshake, buffer_valid_i, buffer_ready_o, buffer_flit_i)
   `RHN_ASSERT_STABLE_HANDSHAKE(MemoryHandshake, memory_valid_i, memory_ready_o, memory_flit_i)
   `RHN_ASSERT_STABLE_HANDSHAKE(OutHandshake, valid_o, ready_i, flit_o)
-  `RHN_ASSERT(LockedSourceValid,
-              locked_q |-> (locked_memory_q ? memory_valid_i : buffer_valid_i))
+  `RHN_ASSERT(LockedSourceValid, locked_q |-> (locked_memory_q ? memory_valid_i : buffer_valid_i))
   `RHN_ASSERT(TakenSourceValid, valid_o |-> (take_memory ? memory_valid_i : buffer_valid_i))
 
 `ifdef RHN_ASSERTIONS_ON

@@ -109,7 +109,7 @@ module rhn_mem_axi
   } ar_req_t;
 
   typedef struct packed {
-    entry_id_t entry;
+    entry_id_t   entry;
     mem_return_t ret;
   } record_t;
 
@@ -157,19 +157,19 @@ module rhn_mem_axi
   end
 
   // job intake, one a cycle
-  logic  prefer_write_q;
-  logic  slot_valid;
+  logic prefer_write_q;
+  logic slot_valid;
   slot_t free_slot;
-  logic  read_slot_valid;
+  logic read_slot_valid;
   read_slot_t free_read_slot;
-  logic  read_can;
-  logic  write_can;
-  logic  take_write;
-  logic  take_read;
-  logic  new_valid;
-  logic  new_issue;
-  logic  new_held;
-  logic  new_ordered;
+  logic read_can;
+  logic write_can;
+  logic take_write;
+  logic take_read;
+  logic new_valid;
+  logic new_issue;
+  logic new_held;
+  logic new_ordered;
   line_t new_line;
 
   assign read_can = read_valid_i && read_slot_valid;
@@ -235,11 +235,11 @@ module rhn_mem_axi
   // lowest free read slot
   always_comb begin
     read_slot_valid = 1'b0;
-    free_read_slot = '0;
+    free_read_slot  = '0;
     for (int slot = int'(ReadSlots) - 1; slot >= 0; slot--) begin
       if (!table_busy[slot]) begin
         read_slot_valid = 1'b1;
-        free_read_slot = read_slot_t'(slot);
+        free_read_slot  = read_slot_t'(slot);
       end
     end
   end
@@ -743,8 +743,8 @@ module rhn_mem_axi
   // checks
   `RHN_ASSERT_INIT(EntriesValid, NumEntries >= 2 && NumEntries <= MaxEntries)
   `RHN_ASSERT_INIT(WriteSlotsValid, WriteSlots >= 2 && WriteTxnBase + WriteSlots <= 2 ** TxnIdWidth)
-  `RHN_ASSERT_INIT(ReadSlotsValid, ReadSlots >= 2 && ReadSlots <= MaxEntries
-                                   && ReadSlots == 2 ** ReadSlotWidth)
+  `RHN_ASSERT_INIT(ReadSlotsValid,
+                   ReadSlots >= 2 && ReadSlots <= MaxEntries && ReadSlots == 2 ** ReadSlotWidth)
   `RHN_ASSERT_INIT(ReturnDepthValid, ReturnDepth >= 2)
   `RHN_ASSERT_INIT(RequestDepthValid, RequestDepth >= 2)
   `RHN_ASSERT_INIT(IdsFit, AxiIdWidth >= ReadSlotWidth && AxiIdWidth >= SlotWidth)
@@ -797,8 +797,9 @@ module rhn_mem_axi
   `RHN_ASSERT(NotifyOnlyReturned, (read_valid_i && return_i.notify) |-> return_i.to_requester)
   `RHN_ASSERT(ReturnedNeverDirty,
               (read_valid_i && return_i.to_requester) |-> !return_i.resp.pass_dirty)
-  `RHN_ASSERT(ReturnedOpcode, (read_valid_i && return_i.to_requester)
-              |-> return_i.opcode inside {DatCompData, DatDataSepResp})
+  `RHN_ASSERT(
+      ReturnedOpcode,
+      (read_valid_i && return_i.to_requester) |-> return_i.opcode inside {DatCompData, DatDataSepResp})
 
   // A beat for a free read slot breaks the AXI protocol. It is logged and dropped.
   `RHN_ASSERT(RBeatForOutstandingRead, r_valid |-> r_ok)
@@ -839,8 +840,7 @@ module rhn_mem_axi
   `RHN_COVER(ReadIssuedNextCycle, take_read && new_issue)
   `RHN_COVER(WriteSlotsFull, write_valid_i && !slot_valid)
   `RHN_COVER(ReadBeatsInterleaved, r_take && !r_last && (first_seen_q != '0))
-  `RHN_COVER(BOutOfOrder, release_valid && $countones(table_outstanding[TableSize-1:ReadSlots])
-             > 1)
+  `RHN_COVER(BOutOfOrder, release_valid && $countones(table_outstanding[TableSize-1:ReadSlots]) > 1)
   `RHN_COVER(ReadSlotsFull, read_valid_i && !read_slot_valid)
   `RHN_COVER(ReturnQueueFull, m_axi_rvalid_i && !r_push_ready)
   `RHN_COVER(TxdatStalled, txdat_valid_o && !txdat_ready_i)
