@@ -622,16 +622,13 @@ Status
 
 The model and its C check build with ``gcc -Wall -Wextra -O2`` and the check
 passes. Every test was run on seeds 1 to 5, l2_flush_full on the 1,024-set
-build and the others on the 64-set build. All pass on every seed except two,
-which are listed in *Known issues* (Failing tests). l2_errors fails on seeds
-1, 2, 4 and 5 and l2_id_reuse_at_response on every seed, both because the
-cache keeps a request that reuses an ID one cycle before that ID's response
-is on the port. In l2_id_reuse_at_response the reuses in and after the cycle
-of the response were performed correctly before the first early reuse
-stopped the trials. No top-level test has yet shown a snoop answered from a
+build and the others on the 64-set build, and every test passed on every
+seed. Each situation above was shown on every seed with at least the count
+it needs, and l2_id_reuse_at_response made 19 early, 20 same-cycle and 20
+late reuses on each. No top-level test has yet shown a snoop answered from a
 freed buffer entry or after a CopyBackWrData release
-(``snoops_on_freed_buffer``, ``snoops_after_release``). Both are covered by
-the model check only.
+(``snoops_on_freed_buffer``, ``snoops_after_release``), so both are covered
+by the model check only.
 
 .. list-table::
    :header-rows: 1
@@ -645,10 +642,10 @@ the model check only.
      - 7
    * - Load miss to ReadShared, unloaded
      - at most 8
-     - 7 or 8, and 7 where the victim did not leave on TXREQ first
+     - 5
    * - Snoop without data to SnpResp, unloaded
      - at most 8
-     - 6, over 10 to 13 snoops
+     - 6, over 10 to 16 snoops
    * - Hits to distinct sets
      - one a cycle
      - 1.000
@@ -660,7 +657,7 @@ the model check only.
      - 1.000 (1.000 and 1.000 a cycle)
    * - Fills of a miss stream
      - at least 0.192 a cycle
-     - 0.195
+     - 0.200 to 0.201
    * - Flush of a full cache
      - within 40,000 cycles
-     - 38,307 to 38,326
+     - 38,554 to 38,649
