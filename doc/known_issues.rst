@@ -75,12 +75,6 @@ Failing tests
      - Reason
    * - throughput_saturation (axi)
      - Misses the target on seed 4, see Sustained throughput on axi under AXI backpressure.
-   * - l2_load_parks_on_retried_writeback (``make test BLOCK=l2``)
-     - Fails on seeds 1 to 5. At the end of each run the reference model still owes victims of the test's one
-       set, that is, it saw a ReadShared, ReadUnique or MakeReadUnique that had lost its copy sent into a full
-       set without a WriteBackFull or Evict of that set. Whether the cache or the model breaks the
-       specification (Victims, Errors) is not yet decided. The test passed on seed 1 before the MSHR request
-       was offered to TXREQ in its P3 cycle and the P5 line was registered.
 
 Missing features and checks
 ---------------------------
@@ -110,12 +104,10 @@ Missing features and checks
        reduced layout build of ``rhn_mem_axi`` keeps 64 read slots, because ``ReadSlots`` is not passed from
        the top.
    * - Cluster cache
-     - The eight units of ``rhn_l2_top`` are joined and run under the cache's top-level testbench and C
-       reference model (``make test BLOCK=l2``). On seeds 1 to 5 an unloaded Load hit takes 7 cycles and a Load
-       miss 7 or 8 cycles to ReadShared, against 8 each, and the miss stream reaches 0.195 fills a cycle. The
-       snoop latency target is met on seeds 2 to 5 and not measured on seed 1 (see Failing tests). The flush of
-       the full array takes 38,326 cycles on seed 1. The mutants, full-size synthesis and layout of the cache
-       have not been run.
+     - The eight units of ``rhn_l2_top`` run under the cache's top-level testbench and C reference model
+       (``make test BLOCK=l2``), where every test passes on seeds 1 to 5, and under the system test with the
+       slice (``make test BLOCK=system``). The layout of the cache has not been run, and its full-size
+       synthesis does not meet 360 MHz (see Cluster cache timing).
    * - Cluster cache unit ports
      - Apart from the pipeline's unit testbench and the top-level tests, each unit was simulated only by its
        designer's own smoke testbench, which is not part of the repository.
