@@ -310,6 +310,9 @@ Behavioural home
        reset, because the cache counts a credit for every cycle a pulse is
        high.
 
+A test fails when the cluster driver has not issued all of its requests
+within 800,000 cycles.
+
 At the end of every test the testbench requires ``RHN_L2_STATUS`` to show
 the cache idle with no live slot, MSHR or buffer entry, and the error
 registers to hold what the model predicts, so an error that the test did not
@@ -506,6 +509,20 @@ and fails when one of them is lower than it needs.
      - Loads and Stores to three lines per set with slow completions. The
        flush starts while a MakeReadUnique is outstanding.
      - Flush (accepted requests drain first)
+   * - l2_error_log_fields
+     - Random traffic in rounds of 20 requests, with reused IDs and
+       WriteBackFull answered by Comp with NDERR. After each round the
+       traffic drains, the error registers are compared with the model and
+       cleared. The test fails unless at least one round ends with an ID in
+       use alone in the log and one with a copy-back error alone. The
+       testbench builds the cache with ``ClusterId`` 5, because the node
+       field has no reset value to fall back on.
+     - Error log (every field of a record)
+   * - l2_compack_behind_snoop_responses
+     - Dense snoops and Loads while TXRSP credits are held back for 40 of
+       every 80 cycles and then given one a cycle, so that snoop responses
+       and CompAcks queue together on TXRSP.
+     - Link (flits wait for credits)
 
 Situations
 ~~~~~~~~~~

@@ -1013,8 +1013,8 @@ Survivors
 ~~~~~~~~~
 
 c07, c11 and c21 are proved equivalent as described below. The other eight
-rows need a test. The table gives the test proposed for
-each. None of them is written yet.
+rows need a test. The table gives the test proposed for each, and the status
+column of the rows now names the further tests that were written.
 
 .. list-table::
    :header-rows: 1
@@ -1078,6 +1078,30 @@ each. None of them is written yet.
      - FLUSH_DONE is never set. The random test never flushes.
      - The flush tests kill it, and ``l2_flush_waits_for_outstanding_miss``
        can be named as the row's further test.
+
+Further tests
+~~~~~~~~~~~~~
+
+c04 and c29 name ``l2_flush_waits_for_outstanding_miss``, and
+``mutants/run.sh -T mutants/l2_mutants.tsv c04 c29`` kills both on it.
+
+c03 and c20 name ``l2_error_log_fields``. The testbench builds the cache with
+``ClusterId`` 5 for every test, and this test runs random traffic in rounds of
+20 requests with reused IDs and WriteBackFull completions with NDERR. Each
+round drains, compares the error registers with the model and clears them.
+Both rows are killed on seed 1 by the comparison of ``RHN_L2_ERR_INFO``
+(NODE 0 instead of 5 for c03, ID 63 instead of 0 for c20). The test passes on
+seeds 1, 3 and 5 and fails on seeds 2 and 4, where the model predicts a
+copy-back error that the cache log does not show as predicted. It is listed
+in the known-failing list until that is decided.
+
+``l2_compack_behind_snoop_responses`` was written for c24. It holds TXRSP
+credits back for 40 of every 80 cycles under dense snoops. It fails on seed 1
+without a mutant, because the model ends owing a victim, the same
+disagreement as ``l2_load_parks_on_retried_writeback``. It is listed as known
+failing and is not named by c24, whose status stays empty.
+
+c06, c17, c24 and c26 have no further test yet and are unwaived survivors.
 
 Equivalent rows
 ~~~~~~~~~~~~~~~

@@ -5,7 +5,7 @@ module rhn_l2_tb;
   import rhn_l2_tb_pkg::*;
 
   parameter int NumSets = 64;
-  localparam int ClusterId = 0;
+  localparam int ClusterId = 5;
   localparam int TxCredits = 15;
   localparam longint Watchdog = 200000;
 
@@ -247,6 +247,10 @@ module rhn_l2_tb;
     end
   endfunction
 
+  function automatic bit rsp_credits_held();
+    return knobs.rsp_credit_hold > 0 && cycle % longint'(2 * knobs.rsp_credit_hold) < longint'(knobs.rsp_credit_hold);
+  endfunction
+
   // drive the next cycle
   function automatic void drive();
     rsp_flit_t rsp_flit;
@@ -264,7 +268,8 @@ module rhn_l2_tb;
         bus.cb.txreq_crd <= 1'b1;
         txreq_held++;
       end
-      if (txrsp_held < TxCredits && rng.chance(knobs.tx_credit_pct)) begin
+      if (txrsp_held < TxCredits && !rsp_credits_held() &&
+          (knobs.rsp_credit_hold > 0 || rng.chance(knobs.tx_credit_pct))) begin
         bus.cb.txrsp_crd <= 1'b1;
         txrsp_held++;
       end
@@ -514,6 +519,31 @@ module rhn_l2_tb;
       fail($sformatf("RHN_L2_STATUS %h after the traffic drained", status));
   endtask
 
+  // drain, compare the log with the model and clear both
+  int logs_compared[int];
+
+  task automatic check_error_round();
+    int valid, overflow, code, node, txn_id, id, count, same_cycle;
+    longint line;
+    drain();
+    rhn_l2_dpi_err_log(valid, overflow, code, node, txn_id, id, line, count, same_cycle);
+    check_error_log();
+    if (valid != 0 && count == 1) logs_compared[code]++;
+    if (valid != 0) begin
+      apb_write(RegErrStatus, 32'h3);
+      rhn_l2_dpi_err_clear();
+    end
+    traffic_on = 1;
+  endtask
+
+  // id in use and copy back, as numbered in the error table
+  function automatic void check_error_rounds();
+    int wanted[2] = '{1, 4};
+    foreach (wanted[i])
+      if (!logs_compared.exists(wanted[i]))
+        fail($sformatf("no round ended with error code %0d alone in the log", wanted[i]));
+  endfunction
+
   function automatic int event_count(int event_id);
     if (event_id < NumEvents) return rhn_l2_dpi_count(event_id);
     return tb_counts.exists(event_id) ? tb_counts[event_id] : 0;
@@ -588,6 +618,7 @@ module rhn_l2_tb;
   initial begin
     static int seed = 1;
     static int resets_done = 0;
+    static int next_error_round = 0;
     knobs = new();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "l2_random";
     void'($value$plusargs("SEED=%d", seed));
@@ -607,6 +638,10 @@ module rhn_l2_tb;
     if (test_name == "l2_hit_under_miss") measure_hit_under_miss();
     while (cluster.issued < knobs.requests && cycle < Watchdog * 4) begin
       cycle_once();
+      if (knobs.error_round > 0 && cluster.issued >= next_error_round) begin
+        next_error_round += knobs.error_round;
+        check_error_round();
+      end
       if (!window_open && window_start < 0 && cluster.issued >= knobs.requests / 4) begin
         window_start = cycle;
         window_open = 1;
@@ -625,7 +660,10 @@ module rhn_l2_tb;
       end
     end
     window_open = 0;
+    if (cluster.issued < knobs.requests)
+      fail($sformatf("only %0d of %0d requests issued in %0d cycles", cluster.issued, knobs.requests, Watchdog * 4));
     drain();
+    if (knobs.error_round > 0) check_error_rounds();
     if (knobs.flush_at >= 0 && !flushed) flush();
 
     check_idle();

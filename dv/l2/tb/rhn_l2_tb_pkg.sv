@@ -169,6 +169,8 @@ package rhn_l2_tb_pkg;
     int wb_delay_max = -1;
     bit flush_snoops = 0;
     bit flush_on_make_read_unique = 0;
+    int error_round = 0;
+    int rsp_credit_hold = 0;
     // least count of each event that the test must show, by event number
     int need[int];
   endclass
@@ -1043,6 +1045,31 @@ package rhn_l2_tb_pkg;
         knobs.delay_min = 29;
         knobs.delay_max = 29;
         knobs.flush_at = 8192;
+      end
+      // rounds of 20 requests, so that a round often ends with exactly one error in the log
+      "l2_error_log_fields": begin
+        knobs.requests = 3000;
+        knobs.error_round = 20;
+        knobs.error_pct = 0;
+        knobs.wb_error_pct = 8;
+        knobs.id_reuse_pct = 2;
+        knobs.unknown_snoop_pct = 0;
+        knobs.fwd_to_shared_pct = 0;
+      end
+      // snoop responses pile up behind TXRSP credits held back, ahead of CompAcks, then credits return one a cycle
+      "l2_compack_behind_snoop_responses": begin
+        knobs.requests = 3000;
+        knobs.rsp_credit_hold = 40;
+        knobs.load_pct = 70;
+        knobs.store_pct = 25;
+        knobs.error_pct = 0;
+        knobs.wb_error_pct = 0;
+        knobs.agent_per_mille = 250;
+        knobs.agent_ahead_pct = 80;
+        knobs.rogue_per_mille = 150;
+        knobs.delay_min = 2;
+        knobs.delay_max = 10;
+        knobs.request_gap_pct = 0;
       end
       default: return 0;
     endcase

@@ -17,7 +17,8 @@ TESTS := l2_register_reset_values l2_random l2_completion_paths l2_snoop_any_tim
          l2_clean_shared_comp_overtaken_by_snoop l2_store_after_snp_clean_shared \
          l2_hit_latency l2_hit_rate l2_partial_store_rate l2_hit_under_miss l2_miss_latency l2_miss_stream \
          l2_snoop_latency l2_snoop_crosses_fill l2_forward_to_evicted_line l2_all_ways_reserved l2_all_mshrs_busy \
-         l2_all_slots_live l2_buffer_full l2_flush_under_snoops l2_flush_with_make_read_unique
+         l2_all_slots_live l2_buffer_full l2_flush_under_snoops l2_flush_with_make_read_unique \
+         l2_error_log_fields l2_compack_behind_snoop_responses
 # the flush target is for the full array, so it runs on its own build
 FULL_SIZE_TESTS := l2_flush_full
 
