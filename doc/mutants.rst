@@ -1103,6 +1103,12 @@ failing and is not named by c24, whose status stays empty.
 
 c06, c17, c24 and c26 have no further test yet and are unwaived survivors.
 
+``make mutants BLOCK=l2 JOBS=2`` was then run once on the project machine and
+took 162 seconds, 90 of them for the build. It killed 22 rows, found c07, c11
+and c21 equivalent, left c06, c17, c24 and c26 as unwaived survivors and
+reported c25 as gone, because its old text no longer occurs in
+``rhn_l2_link_route.sv``. The run fails.
+
 Equivalent rows
 ~~~~~~~~~~~~~~~
 
