@@ -39,14 +39,16 @@ module rhn_l2_link
     input  logic      rxsnp_ready_i,
 
     // inbound responses and data
-    output logic      mshr_rsp_valid_o,
-    output rsp_flit_t mshr_rsp_o,
-    output logic      wb_rsp_valid_o,
-    output rsp_flit_t wb_rsp_o,
-    output logic      retry_valid_o,
-    output rsp_flit_t retry_o,
-    output logic      mshr_dat_valid_o,
-    output dat_flit_t mshr_dat_o,
+    output logic            mshr_rsp_valid_o,
+    output rsp_flit_t       mshr_rsp_o,
+    output l2_mshr_select_t mshr_rsp_select_o,
+    output logic            wb_rsp_valid_o,
+    output rsp_flit_t       wb_rsp_o,
+    output logic            retry_valid_o,
+    output rsp_flit_t       retry_o,
+    output logic            mshr_dat_valid_o,
+    output dat_flit_t       mshr_dat_o,
+    output l2_mshr_select_t mshr_dat_select_o,
 
     // transmit sources
     input  logic      mshr_txreq_valid_i,
@@ -169,26 +171,28 @@ module rhn_l2_link
 
   // routing by TxnID
   rhn_l2_link_route u_route (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .rsp_valid_i     (rsp_arrive),
-      .rsp_i           (rxrsp_flit_i),
-      .dat_valid_i     (dat_arrive),
-      .dat_i           (rxdat_flit_i),
-      .rsp_head_valid_i(rsp_in_valid),
-      .rsp_head_i      (rsp_in_flit),
-      .dat_head_valid_i(dat_in_valid),
-      .dat_head_i      (dat_in_flit),
-      .mshr_rsp_valid_o(mshr_rsp_valid_o),
-      .mshr_rsp_o      (mshr_rsp_o),
-      .wb_rsp_valid_o  (wb_rsp_valid_o),
-      .wb_rsp_o        (wb_rsp_o),
-      .retry_valid_o   (retry_valid_o),
-      .retry_o         (retry_o),
-      .mshr_dat_valid_o(mshr_dat_valid_o),
-      .mshr_dat_o      (mshr_dat_o),
-      .err_valid_o     (err_valid_o),
-      .err_o           (err_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rsp_valid_i      (rsp_arrive),
+      .rsp_i            (rxrsp_flit_i),
+      .dat_valid_i      (dat_arrive),
+      .dat_i            (rxdat_flit_i),
+      .rsp_head_valid_i (rsp_in_valid),
+      .rsp_head_i       (rsp_in_flit),
+      .dat_head_valid_i (dat_in_valid),
+      .dat_head_i       (dat_in_flit),
+      .mshr_rsp_valid_o (mshr_rsp_valid_o),
+      .mshr_rsp_o       (mshr_rsp_o),
+      .mshr_rsp_select_o(mshr_rsp_select_o),
+      .wb_rsp_valid_o   (wb_rsp_valid_o),
+      .wb_rsp_o         (wb_rsp_o),
+      .retry_valid_o    (retry_valid_o),
+      .retry_o          (retry_o),
+      .mshr_dat_valid_o (mshr_dat_valid_o),
+      .mshr_dat_o       (mshr_dat_o),
+      .mshr_dat_select_o(mshr_dat_select_o),
+      .err_valid_o      (err_valid_o),
+      .err_o            (err_o)
   );
 
   // TXREQ, MSHR requests ahead of buffer requests
@@ -314,8 +318,8 @@ module rhn_l2_link
       NoReadyLinkDown,
       !link_up |-> !mshr_txreq_ready_o && !wb_txreq_ready_o && !snoop_txrsp_ready_o && !mshr_txrsp_ready_o && !snoop_txdat_ready_o && !wb_txdat_ready_o)
   `RHN_ASSERT(SnoopCreditEnabled, rxsnp_crd_o |-> $past(rxsnp_enable_i))
-  `RHN_ASSERT(RxSnpHeadHeld, rxsnp_valid_o && !rxsnp_ready_i && link_up
-                             |=> rxsnp_valid_o && $stable(rxsnp_o))
+  `RHN_ASSERT(RxSnpHeadHeld,
+              rxsnp_valid_o && !rxsnp_ready_i && link_up |=> rxsnp_valid_o && $stable(rxsnp_o))
   `RHN_COVER(ReqBothWaiting, mshr_txreq_valid_i && wb_txreq_valid_i && req_ready)
   `RHN_COVER(CreditInLastResetCycle, link_up_o && !$past(link_up_o) && $past(txreq_crd_i))
 

@@ -23,14 +23,16 @@ module rhn_l2_link_route
     input dat_flit_t dat_head_i,
 
     // routed flits
-    output logic      mshr_rsp_valid_o,
-    output rsp_flit_t mshr_rsp_o,
-    output logic      wb_rsp_valid_o,
-    output rsp_flit_t wb_rsp_o,
-    output logic      retry_valid_o,
-    output rsp_flit_t retry_o,
-    output logic      mshr_dat_valid_o,
-    output dat_flit_t mshr_dat_o,
+    output logic            mshr_rsp_valid_o,
+    output rsp_flit_t       mshr_rsp_o,
+    output l2_mshr_select_t mshr_rsp_select_o,
+    output logic            wb_rsp_valid_o,
+    output rsp_flit_t       wb_rsp_o,
+    output logic            retry_valid_o,
+    output rsp_flit_t       retry_o,
+    output logic            mshr_dat_valid_o,
+    output dat_flit_t       mshr_dat_o,
+    output l2_mshr_select_t mshr_dat_select_o,
 
     // dropped flits
     output logic          err_valid_o,
@@ -99,10 +101,36 @@ module rhn_l2_link_route
     end
   end
 
-  // routed valids
-  // The buffers are popped in every cycle, so the head is the flit that entered in the cycle
-  // before. Its route is decoded on the way in and registered, and the flit itself is taken
-  // from the head.
+  // routed flits
+  // The buffers are popped in every cycle, so the head is always the flit that entered in the
+  // cycle before. The flit is therefore registered here without an enable and the buffer head is
+  // only checked against it, which keeps the buffer's read pointer off the MSHR acceptance.
+  // The MSHR select is decoded on the way in and registered in copies, each driving one group of
+  // entry fields, to keep its fanout low.
+  function automatic l2_mshr_mask_t mshr_select(l2_mshr_id_t index);
+    return l2_mshr_mask_t'(1) << index;
+  endfunction
+
+  rsp_flit_t       rsp_q;
+  dat_flit_t       dat_q;
+  l2_mshr_select_t rsp_select_q;
+  l2_mshr_select_t dat_select_q;
+
+  always_ff @(posedge clk_i) begin
+    rsp_q <= rsp_i;
+    dat_q <= dat_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_select_q <= '0;
+      dat_select_q <= '0;
+    end else begin
+      rsp_select_q <= {L2RxSelectCopies{mshr_select(rsp_i.txn_id[L2MshrIdWidth-1:0])}};
+      dat_select_q <= {L2RxSelectCopies{mshr_select(dat_i.txn_id[L2MshrIdWidth-1:0])}};
+    end
+  end
+
   logic mshr_rsp_valid_q;
   logic wb_rsp_valid_q;
   logic retry_valid_q;
@@ -123,13 +151,15 @@ module rhn_l2_link_route
   end
 
   assign mshr_rsp_valid_o = mshr_rsp_valid_q;
-  assign mshr_rsp_o = rsp_head_i;
+  assign mshr_rsp_o = rsp_q;
+  assign mshr_rsp_select_o = rsp_select_q;
   assign wb_rsp_valid_o = wb_rsp_valid_q;
-  assign wb_rsp_o = rsp_head_i;
+  assign wb_rsp_o = rsp_q;
   assign retry_valid_o = retry_valid_q;
-  assign retry_o = rsp_head_i;
+  assign retry_o = rsp_q;
   assign mshr_dat_valid_o = mshr_dat_valid_q;
-  assign mshr_dat_o = dat_head_i;
+  assign mshr_dat_o = dat_q;
+  assign mshr_dat_select_o = dat_select_q;
 
   // error events, response first
   // A second error of the same cycle is sent one cycle later, so the error log sees
@@ -187,8 +217,12 @@ module rhn_l2_link_route
   `RHN_ASSERT(DatRoutedOrLogged, dat_valid_i |=> mshr_dat_valid_o || err_valid_o)
   `RHN_ASSERT(RspHeadIsArrival, rsp_head_valid_i == $past(rsp_valid_i))
   `RHN_ASSERT(DatHeadIsArrival, dat_head_valid_i == $past(dat_valid_i))
-  `RHN_ASSERT(RspHeadRouted, rsp_head_valid_i |-> $past(rsp_i) == rsp_head_i)
-  `RHN_ASSERT(DatHeadRouted, dat_head_valid_i |-> $past(dat_i) == dat_head_i)
+  `RHN_ASSERT(RspHeadRouted, rsp_head_valid_i |-> rsp_q == rsp_head_i)
+  `RHN_ASSERT(DatHeadRouted, dat_head_valid_i |-> dat_q == dat_head_i)
+  `RHN_ASSERT(RspSelectOfFlit, mshr_rsp_valid_o |-> rsp_select_q == {L2RxSelectCopies{mshr_select(
+                               rsp_q.txn_id[L2MshrIdWidth-1:0])}})
+  `RHN_ASSERT(DatSelectOfFlit, mshr_dat_valid_o |-> dat_select_q == {L2RxSelectCopies{mshr_select(
+                               dat_q.txn_id[L2MshrIdWidth-1:0])}})
   `RHN_ASSERT(MshrRspInRange,
               mshr_rsp_valid_o |-> is_mshr_txn(mshr_rsp_o.txn_id
               ) && mshr_rsp_o.opcode inside {RspComp, RspCompDbidResp, RspRespSepData})

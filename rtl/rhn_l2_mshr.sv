@@ -36,18 +36,20 @@ module rhn_l2_mshr
     input  l2_mshr_id_t   fill_done_id_i,
 
     // fabric
-    output logic      txreq_valid_o,
-    output req_flit_t txreq_o,
-    input  logic      txreq_ready_i,
-    output logic      txrsp_valid_o,
-    output rsp_flit_t txrsp_o,
-    input  logic      txrsp_ready_i,
-    input  logic      rsp_valid_i,
-    input  rsp_flit_t rsp_i,
-    input  logic      retry_valid_i,
-    input  rsp_flit_t retry_i,
-    input  logic      dat_valid_i,
-    input  dat_flit_t dat_i,
+    output logic            txreq_valid_o,
+    output req_flit_t       txreq_o,
+    input  logic            txreq_ready_i,
+    output logic            txrsp_valid_o,
+    output rsp_flit_t       txrsp_o,
+    input  logic            txrsp_ready_i,
+    input  logic            rsp_valid_i,
+    input  rsp_flit_t       rsp_i,
+    input  l2_mshr_select_t rsp_select_i,
+    input  logic            retry_valid_i,
+    input  rsp_flit_t       retry_i,
+    input  logic            dat_valid_i,
+    input  dat_flit_t       dat_i,
+    input  l2_mshr_select_t dat_select_i,
 
     // writeback buffer
     input  logic          wb_alloc_valid_i,
@@ -154,6 +156,7 @@ module rhn_l2_mshr
       .separate_i     (separate_q),
       .rsp_valid_i    (rsp_valid_i),
       .rsp_i          (rsp_i),
+      .rsp_select_i   (rsp_select_i),
       .rsp_accept_o   (rsp_accept),
       .rsp_id_o       (rsp_id),
       .rsp_error_o    (rsp_error),
@@ -161,6 +164,7 @@ module rhn_l2_mshr
       .rsp_err_o      (err_new[0]),
       .dat_valid_i    (dat_valid_i),
       .dat_i          (dat_i),
+      .dat_select_i   (dat_select_i),
       .dat_accept_o   (dat_accept),
       .dat_id_o       (dat_id),
       .dat_error_o    (dat_error),
@@ -253,12 +257,12 @@ module rhn_l2_mshr
       .valid_o    (issue_any)
   );
 
-  assign issue_fire   = txreq_valid_q && txreq_ready_i;
-  assign issue_load   = issue_any && (!txreq_valid_q || txreq_ready_i);
+  assign issue_fire = txreq_valid_q && txreq_ready_i;
+  assign issue_load = issue_any && (!txreq_valid_q || txreq_ready_i);
   assign bypass_valid = alloc_valid_i && !txreq_valid_q && !issue_any;
-  assign bypass_fire  = bypass_valid && txreq_ready_i;
+  assign bypass_fire = bypass_valid && txreq_ready_i;
   assign alloc_load   = alloc_valid_i && !issue_any && (txreq_valid_q ? txreq_ready_i : !txreq_ready_i);
-  assign issue_entry  = entry_q[issue_id];
+  assign issue_entry = entry_q[issue_id];
 
   always_comb begin
     issue_flit = '0;
@@ -325,7 +329,8 @@ module rhn_l2_mshr
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic l2_fill_t make_fill(l2_mshr_id_t id, l2_mshr_entry_t entry, logic partial);
-    return '{
+    return
+    '{
         mshr: id,
         opcode: entry.opcode,
         line: entry.line,
@@ -337,7 +342,8 @@ module rhn_l2_mshr
         data_valid: entry.beats == AllBeats && !entry.error,
         state: entry.error ? L2StateI : fill_state(entry.opcode),
         error: entry.error
-    };
+    }
+    ;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

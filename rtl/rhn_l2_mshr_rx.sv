@@ -16,26 +16,28 @@ module rhn_l2_mshr_rx
     input l2_mshr_mask_t                   separate_i,
 
     // responses
-    input  logic          rsp_valid_i,
+    input  logic            rsp_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  rsp_flit_t     rsp_i,
+    input  rsp_flit_t       rsp_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic          rsp_accept_o,
-    output l2_mshr_id_t   rsp_id_o,
-    output logic          rsp_error_o,
-    output logic          rsp_err_valid_o,
-    output l2_err_event_t rsp_err_o,
+    input  l2_mshr_select_t rsp_select_i,
+    output logic            rsp_accept_o,
+    output l2_mshr_id_t     rsp_id_o,
+    output logic            rsp_error_o,
+    output logic            rsp_err_valid_o,
+    output l2_err_event_t   rsp_err_o,
 
     // data
-    input  logic          dat_valid_i,
+    input  logic            dat_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  dat_flit_t     dat_i,
+    input  dat_flit_t       dat_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic          dat_accept_o,
-    output l2_mshr_id_t   dat_id_o,
-    output logic          dat_error_o,
-    output logic          dat_err_valid_o,
-    output l2_err_event_t dat_err_o
+    input  l2_mshr_select_t dat_select_i,
+    output logic            dat_accept_o,
+    output l2_mshr_id_t     dat_id_o,
+    output logic            dat_error_o,
+    output logic            dat_err_valid_o,
+    output l2_err_event_t   dat_err_o
 );
 
   typedef enum logic [1:0] {
@@ -66,18 +68,58 @@ module rhn_l2_mshr_rx
     return listed;
   endfunction
 
+  // entry of a one-hot select, as an AND-OR so that each select bit drives only the fields used
+  function automatic l2_mshr_entry_t pick_entry(l2_mshr_entry_t [L2NumMshrs-1:0] entries,
+                                                l2_mshr_mask_t select);
+    l2_mshr_entry_t entry;
+    entry = '0;
+    for (int unsigned i = 0; i < L2NumMshrs; i++) begin
+      entry = entry | (entries[i] & {$bits(l2_mshr_entry_t) {select[i]}});
+    end
+    return entry;
+  endfunction
+
+  function automatic line_addr_t pick_line(l2_mshr_entry_t [L2NumMshrs-1:0] entries,
+                                           l2_mshr_mask_t select);
+    line_addr_t line;
+    line = '0;
+    for (int unsigned i = 0; i < L2NumMshrs; i++) begin
+      line = line | (entries[i].line & {LineAddrWidth{select[i]}});
+    end
+    return line;
+  endfunction
+
+  // control fields and slot from one copy of the select, the line halves from two others
+  function automatic l2_mshr_entry_t select_entry(l2_mshr_entry_t [L2NumMshrs-1:0] entries,
+                                                  l2_mshr_select_t select);
+    l2_mshr_entry_t entry;
+    line_addr_t line_low;
+    line_addr_t line_high;
+    line_addr_t high_mask;
+    high_mask = {LineAddrWidth{1'b1}} << (LineAddrWidth / 2);
+    entry = pick_entry(entries, select[L2RxSelectControl]);
+    line_low = pick_line(entries, select[L2RxSelectLineLow]);
+    line_high = pick_line(entries, select[L2RxSelectLineHigh]);
+    entry.line = (line_high & high_mask) | (line_low & ~high_mask);
+    return entry;
+  endfunction
+
   // response
   l2_mshr_id_t rsp_id;
   // verilator lint_off UNUSEDSIGNAL
   l2_mshr_entry_t rsp_entry;
   // verilator lint_on UNUSEDSIGNAL
+  logic rsp_comp;
+  logic rsp_separate;
   logic rsp_nothing_yet;
   logic rsp_accept;
   logic rsp_bad_resp;
 
   assign rsp_id = rsp_i.txn_id[L2MshrIdWidth-1:0];
-  assign rsp_entry = entries_i[rsp_id];
-  assign rsp_nothing_yet = rsp_entry.beats == '0 && !rsp_entry.resp_valid && !comp_i[rsp_id];
+  assign rsp_entry = select_entry(entries_i, rsp_select_i);
+  assign rsp_comp = (comp_i & rsp_select_i[L2RxSelectControl]) != '0;
+  assign rsp_separate = (separate_i & rsp_select_i[L2RxSelectControl]) != '0;
+  assign rsp_nothing_yet = rsp_entry.beats == '0 && !rsp_entry.resp_valid && !rsp_comp;
 
   always_comb begin
     rsp_accept   = 1'b0;
@@ -93,8 +135,8 @@ module rhn_l2_mshr_rx
           end
         end
         RspRespSepData: begin
-          rsp_accept = is_read(rsp_entry.opcode) && !comp_i[rsp_id] && !rsp_entry.resp_valid &&
-              (separate_i[rsp_id] || rsp_entry.beats == '0);
+          rsp_accept = is_read(rsp_entry.opcode) && !rsp_comp && !rsp_entry.resp_valid &&
+              (rsp_separate || rsp_entry.beats == '0);
           rsp_bad_resp = !resp_listed(rsp_entry.opcode, PartSeparate, rsp_i.resp);
         end
         default: rsp_accept = 1'b0;
@@ -146,10 +188,12 @@ module rhn_l2_mshr_rx
   logic dat_bad_resp;
 
   assign dat_id = dat_i.txn_id[L2MshrIdWidth-1:0];
-  assign dat_entry = entries_i[dat_id];
+  assign dat_entry = select_entry(entries_i, dat_select_i);
   assign dat_same = rsp_accept_o && rsp_id == dat_id;
-  assign dat_comp = comp_i[dat_id] || (dat_same && rsp_i.opcode == RspComp);
-  assign dat_separate = separate_i[dat_id] || (dat_same && rsp_i.opcode == RspRespSepData);
+  assign dat_comp = (comp_i & dat_select_i[L2RxSelectControl]) != '0 ||
+      (dat_same && rsp_i.opcode == RspComp);
+  assign dat_separate = (separate_i & dat_select_i[L2RxSelectControl]) != '0 ||
+      (dat_same && rsp_i.opcode == RspRespSepData);
   assign dat_resp_valid = dat_entry.resp_valid || (dat_same && rsp_i.opcode == RspRespSepData);
   assign dat_beat_seen = dat_entry.beats[dat_i.data_id];
 
@@ -207,6 +251,10 @@ module rhn_l2_mshr_rx
   `RHN_ASSERT(RspTxnRange, rsp_valid_i |-> rsp_i.txn_id < txn_id_t'(L2NumMshrs))
   `RHN_ASSERT(DatTxnRange, dat_valid_i |-> dat_i.txn_id < txn_id_t'(L2NumMshrs))
   `RHN_ASSERT(RspNotRetry, rsp_valid_i |-> !(rsp_i.opcode inside {RspRetryAck, RspPCrdGrant}))
+  `RHN_ASSERT(RspSelectOfTxnId,
+              rsp_valid_i |-> rsp_select_i == {L2RxSelectCopies{l2_mshr_mask_t'(1) << rsp_id}})
+  `RHN_ASSERT(DatSelectOfTxnId,
+              dat_valid_i |-> dat_select_i == {L2RxSelectCopies{l2_mshr_mask_t'(1) << dat_id}})
   `RHN_COVER(SeparateBothInOneCycle, dat_same && dat_accept_o && rsp_i.opcode == RspRespSepData)
 
 endmodule

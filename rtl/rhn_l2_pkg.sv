@@ -52,6 +52,13 @@ package rhn_l2_pkg;
   typedef logic [L2NumSlots-1:0] l2_slot_mask_t;
   typedef logic [L2MshrIdWidth-1:0] l2_mshr_id_t;
   typedef logic [L2NumMshrs-1:0] l2_mshr_mask_t;
+
+  // registered copies of an inbound flit's MSHR select, one per group of entry fields
+  localparam int unsigned L2RxSelectCopies = 3;
+  localparam int unsigned L2RxSelectControl = 0;
+  localparam int unsigned L2RxSelectLineLow = 1;
+  localparam int unsigned L2RxSelectLineHigh = 2;
+  typedef l2_mshr_mask_t [L2RxSelectCopies-1:0] l2_mshr_select_t;
   typedef logic [L2WbIdWidth-1:0] l2_wb_id_t;
   typedef logic [L2NumWbEntries-1:0] l2_wb_mask_t;
   typedef logic [L2SnoopSlotIdWidth-1:0] l2_snoop_slot_t;

@@ -152,12 +152,14 @@ module rhn_l2_top
   // link routing
   logic                               mshr_rsp_valid;
   rsp_flit_t                          mshr_rsp;
+  l2_mshr_select_t                    mshr_rsp_select;
   logic                               wb_rsp_valid;
   rsp_flit_t                          wb_rsp;
   logic                               retry_valid;
   rsp_flit_t                          retry;
   logic                               mshr_dat_valid;
   dat_flit_t                          mshr_dat;
+  l2_mshr_select_t                    mshr_dat_select;
 
   // link transmit sources
   logic                               mshr_txreq_valid;
@@ -349,10 +351,12 @@ module rhn_l2_top
       .txrsp_ready_i     (mshr_txrsp_ready),
       .rsp_valid_i       (mshr_rsp_valid),
       .rsp_i             (mshr_rsp),
+      .rsp_select_i      (mshr_rsp_select),
       .retry_valid_i     (retry_valid),
       .retry_i           (retry),
       .dat_valid_i       (mshr_dat_valid),
       .dat_i             (mshr_dat),
+      .dat_select_i      (mshr_dat_select),
       .wb_alloc_valid_i  (wb_alloc_valid),
       .wb_alloc_i        (wb_alloc),
       .wb_waiting_i      (wb_waiting),
@@ -467,12 +471,14 @@ module rhn_l2_top
       .rxsnp_ready_i      (rxsnp_ready),
       .mshr_rsp_valid_o   (mshr_rsp_valid),
       .mshr_rsp_o         (mshr_rsp),
+      .mshr_rsp_select_o  (mshr_rsp_select),
       .wb_rsp_valid_o     (wb_rsp_valid),
       .wb_rsp_o           (wb_rsp),
       .retry_valid_o      (retry_valid),
       .retry_o            (retry),
       .mshr_dat_valid_o   (mshr_dat_valid),
       .mshr_dat_o         (mshr_dat),
+      .mshr_dat_select_o  (mshr_dat_select),
       .mshr_txreq_valid_i (mshr_txreq_valid),
       .mshr_txreq_i       (mshr_txreq),
       .mshr_txreq_ready_o (mshr_txreq_ready),
@@ -621,9 +627,9 @@ module rhn_l2_top
   l2_mshr_mask_t mshr_has_alloc_line;
   l2_mshr_mask_t mshr_has_wb_line;
   l2_mshr_mask_t mshr_has_p3_line;
-  l2_wb_mask_t wb_has_alloc_line;
-  l2_wb_mask_t wb_has_wb_line;
-  l2_wb_mask_t wb_has_p3_line;
+  l2_wb_mask_t   wb_has_alloc_line;
+  l2_wb_mask_t   wb_has_wb_line;
+  l2_wb_mask_t   wb_has_p3_line;
 
   always_comb begin
     for (int unsigned i = 0; i < L2NumMshrs; i++) begin
@@ -731,7 +737,7 @@ module rhn_l2_top
   // every grant is used once, and a resend follows a RetryAck and carries its PCrdType
   `RHN_ASSERT(ResendAfterGrant, !(resend && grants_q[resend_home] == '0), clk_i, rst_n)
   `RHN_ASSERT(ResendAfterRetryAck, !(resend && !refused_q[sent_ref]), clk_i, rst_n)
-  `RHN_ASSERT(ResendCreditType,
-              !(resend && txreq_flit_o.p_crd_type != refused_type_q[sent_ref]), clk_i, rst_n)
+  `RHN_ASSERT(ResendCreditType, !(resend && txreq_flit_o.p_crd_type != refused_type_q[sent_ref]),
+              clk_i, rst_n)
 
 endmodule

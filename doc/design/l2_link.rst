@@ -21,7 +21,7 @@ state. The rules it implements are those of *Rona-HN cluster cache*
        credit checks.
    * - ``rhn_l2_link_route``
      - Decode of the RXRSP and RXDAT flits as they enter their buffers, the
-       routed valid registers and the error event.
+       routed flit, valid and MSHR select registers and the error event.
    * - ``rhn_l2_link_arb``
      - Priority of one source over another with a bounded run, used on
        TXREQ, TXRSP and TXDAT.
@@ -53,9 +53,20 @@ head until ``rhn_l2_snoop`` pops them.
 RXRSP and RXDAT are popped in every cycle, so each flit leaves its buffer in
 cycle *t* + 1 and its credit is returned at once. The buffer head in cycle
 *t* + 1 is therefore the flit that arrived in cycle *t*. Its opcode and TxnID
-are decoded as it enters the buffer, the routed valids are registered, and
-the flit on the unit outputs in cycle *t* + 1 is the buffer head. Every output
-of a channel carries the same head, and only the valids differ.
+are decoded as it enters the buffer and the routed valids are registered.
+The flit itself is also registered in ``rhn_l2_link_route``, without an
+enable, and that register rather than the buffer head drives the unit outputs
+in cycle *t* + 1. The buffer head is then read only by an assertion, so
+synthesis removes the buffer storage and its read multiplexer. Selecting the
+338-bit RXDAT head by the read pointer put three nets of fanout 265 on the
+path into the MSHR acceptance. Every output of a channel carries the same
+flit, and only the valids differ.
+
+The route also registers a one-hot MSHR select for each channel, decoded
+from the low five bits of the TxnID, in ``L2RxSelectCopies`` (3) copies. The
+MSHR acceptance reads its entry fields through these copies, one copy for
+the control fields and the slot and one for each half of the line address,
+so that no select net drives more than about 32 loads.
 
 .. list-table:: Routing
    :header-rows: 1
@@ -175,7 +186,8 @@ Concurrent assertions cover the port credits (a flit leaves only against a
 credit received, arrives only against a credit given, and none moves while
 the link has been down for a cycle), RXSNP credits only while enabled, the
 pop of every RXRSP and RXDAT flit in the cycle after it arrives, the buffer
-head being the flit that arrived in the cycle before, the routing table, one
+head being equal to the routed flit register, the MSHR select copies agreeing
+with the routed TxnID, the routing table, one
 routed response a cycle, a routed flit or an error event for every flit
 popped, stable offers on every transmit source and on the RXSNP head, the
 first-source rule, and a bound of four first-source flits passing a waiting

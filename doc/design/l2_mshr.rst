@@ -100,8 +100,11 @@ the link's port register.
 Completions
 -----------
 
-``rhn_l2_mshr_rx`` decodes the TxnID of each RXRSP and RXDAT flit, reads the
-state of that MSHR and accepts the flit only as listed below. Both channels
+``rhn_l2_mshr_rx`` reads the state of the MSHR named by the TxnID of each
+RXRSP and RXDAT flit and accepts the flit only as listed below. The entry is
+read as an AND-OR of the 32 entries under the registered one-hot select
+copies from ``rhn_l2_link_route`` (see the link chapter), not by a
+multiplexer on the TxnID bits. Both channels
 can deliver a flit in one cycle, and the response is judged first, so a data
 beat sees a Comp or RespSepData of the same cycle as already received.
 
