@@ -210,23 +210,53 @@ already there. The Verilator build of a flattened netlist needs about 8 GB of me
 ## Cluster cache
 
 The repository also holds the cluster cache `rhn_l2_top`, the 512 KiB private L2 of one caching cluster and the
-requester side of the slice's protocol. Its specification (doc/l2_interface.rst), its package (rtl/rhn_l2_pkg.sv),
-the ports between its eight units (doc/design/l2.rst) and its register header (include/rhn_l2_regs.h) are
-written, and two rumur models check its message protocol against the home and its pipeline cycle by cycle.
-Its eight units (`rhn_l2_req`, `rhn_l2_pipe`, `rhn_l2_data`, `rhn_l2_mshr`, `rhn_l2_wb`, `rhn_l2_snoop`,
-`rhn_l2_link`, `rhn_l2_cfg`) are written and each passes `make lint` and `make elab` alone. The pipeline has a
-unit testbench of its own with a reference model written from the specification (`make unit UNIT=l2_pipe`,
-part of `make test`): its 21 tests pass at 64 and 1,024 sets on seeds 1 to 3. The units are joined in `rhn_l2_top`, which runs under a top-level testbench with a
-behavioural home and a C reference model written from the specification (`make test BLOCK=l2`, also part of
-`make test`). The tests that fail, and the targets they miss, are listed in doc/known_issues.rst.
+requester side of the slice's protocol: 1,024 sets of 8 ways, 32 MSHRs, a 32-entry writeback and evict buffer,
+a 64-slot request table on the cluster port, and an APB port for flush, status and the error log. Its
+specification is doc/l2_interface.rst, its package rtl/rhn_l2_pkg.sv, the ports between its eight units
+doc/design/l2.rst, and its register header include/rhn_l2_regs.h.
 
-| figure | result | make target |
-|---|---|---|
-| rumur message protocol model, two caches and the home on one line | no error, 785,766 states, 109 s of checking | make model |
-| rumur pipeline model, two lines, one way, one MSHR | no error, 898,754 states, 54 s of checking | make model |
-| misses to distinct lines against a home with a fixed 150-cycle round trip (target 0.192) | 0.201 fills a cycle on seed 1, 0.200 on seeds 2 to 5 | make test BLOCK=l2 TEST=l2_miss_stream |
-| unloaded Load miss, request to ReadShared on TXREQ (target 8) | 5 cycles on each of seeds 1 to 5 | make test BLOCK=l2 TEST=l2_miss_latency SEED=n |
-| full-size synthesis of `rhn_l2_top`, timed before placement at the slow corner (2.78 ns) | 179,216 cells and 97 macros, worst slack −8.47 ns from unbuffered fanout (Known issues, Cluster cache timing) | make synth BLOCK=l2 |
+```
+ cluster port --> [req] --new, replay--> [pipe] P0..P5 <--> [data] (64 macros)
+ RXSNP --> [link] --> [snoop] --------------^   | P3 decisions
+ RXRSP, RXDAT --> [link] --> [mshr] --fill-----^ +--> [mshr] --> TXREQ, TXRSP (CompAck)
+ victims and maintenance --> [wb] --> TXREQ, TXDAT (CopyBackWrData)
+ APB <--> [cfg] flush walker --> [pipe]
+```
+
+The cache runs under a top-level testbench with a behavioural home and a C reference model written from the
+specification (`make test BLOCK=l2`, part of `make test`), and the pipeline under a unit testbench of its own
+(`make unit UNIT=l2_pipe`). Figures are for seeds 1 to 5 of the test named; the layout of the cache has not
+been run, and its full-size synthesis misses 360 MHz (doc/known_issues.rst, Cluster cache timing).
+
+| figure | target | result | make target |
+|---|---|---|---|
+| Load hit, request valid to response valid, unloaded | at most 8 cycles | 7 cycles | make test BLOCK=l2 TEST=l2_hit_latency |
+| Load or full-line store hits, distinct sets | one a cycle | 1.000 a cycle | make test BLOCK=l2 TEST=l2_hit_rate |
+| partial store hits | one every two cycles | 0.500 a cycle | make test BLOCK=l2 TEST=l2_partial_store_rate |
+| hits while 32 misses are outstanding | at least 0.9 of the rate without | 1.000 of it | make test BLOCK=l2 TEST=l2_hit_under_miss |
+| Load miss, request valid to ReadShared on TXREQ, unloaded | at most 8 cycles | 5 cycles | make test BLOCK=l2 TEST=l2_miss_latency |
+| misses to distinct lines, home with a fixed 150-cycle round trip | at least 0.192 fills a cycle | 0.200 to 0.201 | make test BLOCK=l2 TEST=l2_miss_stream |
+| snoop without data, RXSNP to TXRSP, unloaded | at most 8 cycles | 6 cycles | make test BLOCK=l2 TEST=l2_snoop_latency |
+| flush of the full array (8,192 lines, a quarter dirty), home answering in 30 cycles | within 40,000 cycles | 38,554 to 38,649 cycles | make test BLOCK=l2 TEST=l2_flush_full |
+| top-level tests | all pass | 32 of 33 pass on seeds 1 to 5; l2_error_log_fields fails on seeds 2 and 4 | make test BLOCK=l2 SEED=n |
+| pipeline unit tests at 64 and 1,024 sets | all pass | 21 of 21 on seeds 1 to 3 | make unit UNIT=l2_pipe SEED=n |
+| planted faults, the cache's own table | every row killed or proved equivalent, at most 2 waived | see doc/mutants.rst | make mutants BLOCK=l2 |
+| full-size synthesis, slow corner before placement | no negative slack at 360 MHz | see Known issues | make synth BLOCK=l2 |
+| rumur message protocol model, two caches and the home on one line | no error | 785,766 states, 109 s | make model |
+| rumur pipeline model, two lines, one way, one MSHR | no error | 898,754 states, 54 s | make model |
+
+## System test
+
+`make test BLOCK=system VARIANT=dmt` (or `VARIANT=axi`) joins four `rhn_l2_top` at 64 sets with one slice of the
+variant at 25 entries and 16 filter sets, a memory model of 80 to 160 cycles, an I/O requester and a behavioural
+fabric that routes by node ID with credits and random delays. Every Store writes a value of its own, and a
+checker holds the invariants of the requirements at the ports of the real blocks: one writer or only readers per
+line, every Load returns a value that was the latest in the home's order during the Load and never older than one
+its cluster saw before, memory holds the last Store of every line once every cache is flushed, and both blocks
+report idle at the end with every tracker entry, MSHR and buffer entry retired. Ten tests cover random traffic on
+few lines and on many, way disable and DCT and DMT toggles under traffic, a cache flushed, taken out of the domain,
+reset and taken back, and the requirements' corner cases with real caches. doc/system_test.rst gives the tests
+and what they leave out. Every test passes on both variants, the random tests on seeds 1 to 3.
 
 ## Known issues
 
