@@ -110,6 +110,11 @@ module rhn_l2_tb;
   int tb_counts[int];
   real hit_rate_alone, hit_rate_under_misses;
   int misses_left;
+  longint last_flit_cycle = -1;
+  longint link_dropped_at = -1;
+  int idle_drops;
+  int hits_expected;
+  longint hit_span;
 
   // requests placed on the port in a given cycle, and the cycles each ID was taken and answered
   l2_req_t timed_req[$];
@@ -155,6 +160,11 @@ module rhn_l2_tb;
 
   // monitor: outputs of the cache first, because nothing on an input this cycle can reach them
   function automatic void observe();
+    if (bus.cb.txreq_valid || bus.cb.txrsp_valid || bus.cb.txdat_valid) begin
+      last_flit_cycle = cycle;
+      if (link_dropped_at >= 0 && cycle > link_dropped_at)
+        fail("a flit left after the link was taken down at IDLE, and the fabric discards it");
+    end
     if (bus.cb.txreq_valid) begin
       req_flit_t flit = bus.cb.txreq_flit;
       longint line = longint'(flit.addr) >> 6;
@@ -490,6 +500,63 @@ module rhn_l2_tb;
     knobs.requests = 0;
   endtask
 
+  // groups of a Load parked on an outstanding miss and three hits, one request a cycle, every set used once; the
+  // second hit's set shares the parked Load's tag bank whether banks are taken from the low or the high set bits
+  task automatic hits_beside_parked_loads();
+    localparam int Groups = 12;
+    int parked_sets[$];
+    bit used[int];
+    longint lines[$];
+    longint start;
+    real unused;
+    for (int set = 0; set < NumSets && parked_sets.size() < Groups; set++) begin
+      int group_sets[4] = '{set, set ^ 'h21, set ^ 'h04, set ^ 'h12};
+      bit free = 1;
+      foreach (group_sets[i]) if (used.exists(group_sets[i])) free = 0;
+      if (!free) continue;
+      foreach (group_sets[i]) used[group_sets[i]] = 1;
+      parked_sets.push_back(set);
+    end
+    cluster.scripted = 1;
+    for (int set = 0; set < NumSets; set++) lines.push_back(longint'(NumSets) + longint'(set));
+    run_loads(lines, unused);
+
+    knobs.delay_min = 4000;
+    knobs.delay_max = 4000;
+    for (int group = 0; group < Groups; group++) begin
+      l2_req_t req = '0;
+      req.op = L2OpLoad;
+      req.addr = line_addr_t'(2 * longint'(NumSets) + longint'(parked_sets[group]));
+      cluster.script.push_back(req);
+    end
+    start = cycle;
+    while (rhn_l2_dpi_mshrs_live() < Groups && cycle - start < Watchdog) cycle_once();
+    repeat (8) cycle_once();
+
+    lines.delete();
+    for (int group = 0; group < Groups; group++) begin
+      int parked = parked_sets[group];
+      lines.push_back(2 * longint'(NumSets) + longint'(parked));
+      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h21));
+      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h04));
+      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h12));
+    end
+    hits_expected = 3 * Groups;
+    foreach (lines[i]) begin
+      l2_req_t req = '0;
+      req.op = L2OpLoad;
+      req.addr = line_addr_t'(lines[i]);
+      cluster.script.push_back(req);
+    end
+    window_responses = 0;
+    window_open = 1;
+    start = cycle;
+    while ((cluster.script.size() != 0 || window_responses < hits_expected) && cycle - start < Watchdog) cycle_once();
+    window_open = 0;
+    hit_span = window_last - window_first;
+    cluster.scripted = 0;
+  endtask
+
   function automatic l2_req_t load_of(int id, longint line);
     l2_req_t req = '0;
     req.id = l2_slot_t'(id);
@@ -581,6 +648,66 @@ module rhn_l2_tb;
         settle(4);
       end
     end
+  endtask
+
+  // IDLE read in cycle c reflects the cache in cycle c - 2, one cycle for the register and one for prdata
+  task automatic poll_idle(output bit idle);
+    logic [31:0] status;
+    apb_read(RegStatus, status);
+    idle = status[0];
+    if (idle && last_flit_cycle >= cycle - 2)
+      fail($sformatf("IDLE read in cycle %0d with a flit on a transmit port in cycle %0d", cycle, last_flit_cycle));
+  endtask
+
+  // single snoops to an idle cache, and the link taken down at the first IDLE after each answer
+  task automatic link_down_at_idle();
+    int sent = 0;
+    for (int tag = 1; tag <= knobs.tags && sent < knobs.idle_snoops; tag++) begin
+      for (int set = 0; set < knobs.sets && sent < knobs.idle_snoops; set++) begin
+        longint line = longint'(tag) * longint'(NumSets) + longint'(set) * longint'(NumSets / knobs.sets);
+        int state = rhn_l2_dpi_line_state(line);
+        longint start;
+        bit idle = 1;
+        bit busy_seen = 0;
+        if (state == 0) continue;
+
+        // the snoop lands at a different phase of the polling in each trial
+        repeat (sent % 3) cycle_once();
+        home.busy[line] = 1;
+        home.send_snoop(line, SnpOnce, 0, 0, cycle, cycle + 1);
+        sent++;
+        start = cycle;
+        while (!(busy_seen && idle) && cycle - start < 200) begin
+          poll_idle(idle);
+          if (!idle) busy_seen = 1;
+        end
+        if (!busy_seen || !idle) begin
+          fail($sformatf("snoop of line %h: IDLE did not fall and rise again", line));
+          continue;
+        end
+
+        link_up = 0;
+        link_dropped_at = cycle;
+        bus.cb.link_up_in <= 1'b0;
+        idle_drops++;
+        repeat (6) cycle_once();
+        if (!home.idle()) fail($sformatf("snoop of line %h unanswered at the home after the link went down", line));
+
+        // credits held on both sides are lost with the link
+        link_dropped_at = -1;
+        txreq_held = 0;
+        txrsp_held = 0;
+        txdat_held = 0;
+        rxrsp_credits = 0;
+        rxdat_credits = 0;
+        rxsnp_credits = 0;
+        bus.cb.link_up_in <= 1'b1;
+        link_up = 1;
+        repeat (16) cycle_once();
+      end
+    end
+    if (idle_drops < knobs.idle_snoops)
+      fail($sformatf("only %0d of %0d snoops met a cached line", idle_drops, knobs.idle_snoops));
   endtask
 
   // the error log must hold exactly what the model predicts
@@ -718,6 +845,15 @@ module rhn_l2_tb;
         if (misses_left != L2NumMshrs) fail($sformatf("%0d misses left outstanding at the end of the window", misses_left));
         if (hit_rate_under_misses < HitUnderMissRatio * hit_rate_alone) fail("hit rate under misses below target");
       end
+      // the first hit follows the first parked Load and the last hit ends the stream
+      "l2_hits_beside_parked_loads": begin
+        $display("l2_hits_beside_parked_loads: %0d hits answered over %0d cycles", window_responses, hit_span);
+        if (window_responses != hits_expected)
+          fail($sformatf("%0d responses in the window, %0d hits expected", window_responses, hits_expected));
+        if (hit_span > longint'(4 * hits_expected / 3 - 2))
+          fail($sformatf("hits answered over %0d cycles, one request a cycle gives %0d", hit_span,
+                         4 * hits_expected / 3 - 2));
+      end
       "l2_flush_full": begin
         $display("l2_flush_full: %0d cycles", flush_cycles);
         if (flush_cycles > longint'(FlushCyclesMax)) fail("flush slower than target");
@@ -748,6 +884,7 @@ module rhn_l2_tb;
     traffic_on = 1;
     if (test_name == "l2_hit_under_miss") measure_hit_under_miss();
     if (test_name == "l2_id_reuse_at_response") reuse_ids_at_response();
+    if (test_name == "l2_hits_beside_parked_loads") hits_beside_parked_loads();
     while (cluster.issued < knobs.requests && cycle < Watchdog * 4) begin
       cycle_once();
       if (knobs.error_round > 0 && cluster.issued >= next_error_round) begin
@@ -776,6 +913,7 @@ module rhn_l2_tb;
       fail($sformatf("only %0d of %0d requests issued in %0d cycles", cluster.issued, knobs.requests, Watchdog * 4));
     drain();
     if (test_name == "l2_snoop_latency") snoop_idle_lines();
+    if (knobs.idle_snoops > 0) link_down_at_idle();
     if (knobs.error_round > 0) check_error_rounds();
     if (knobs.flush_at >= 0 && !flushed) flush();
 

@@ -183,6 +183,8 @@ package rhn_l2_tb_pkg;
     int reuse_trials = 0;
     int error_round = 0;
     int rsp_credit_hold = 0;
+    bit repeat_wb_retry = 0;
+    int idle_snoops = 0;
     // least count of each event that the test must show, by event number
     int need[int];
   endclass
@@ -434,6 +436,13 @@ package rhn_l2_tb_pkg;
         longint grant_at = rng.chance(knobs.grant_first_pct) ? now + 1 : ack_at + due();
         int p_crd_type = rng.range(0, 1);
         send_rsp(home_of(line), int'(flit.txn_id), RspRetryAck, RespErrOk, 0, 0, p_crd_type, ack_at);
+
+        // the second RetryAck breaks the home's rules and must reach the cache before the grant
+        if (knobs.repeat_wb_retry && flit.opcode inside {ReqWriteBackFull, ReqEvict}) begin
+          outside_rules++;
+          send_rsp(home_of(line), int'(flit.txn_id), RspRetryAck, RespErrOk, 0, 0, p_crd_type, ack_at + 2);
+          grant_at = ack_at + 8 + due();
+        end
         send_rsp(home_of(line), 0, RspPCrdGrant, RespErrOk, 0, 0, p_crd_type, grant_at);
         return;
       end
@@ -1096,6 +1105,51 @@ package rhn_l2_tb_pkg;
         knobs.delay_min = 2;
         knobs.delay_max = 10;
         knobs.request_gap_pct = 0;
+      end
+      "l2_repeated_retry_to_writeback": begin
+        knobs.requests = 1500;
+        knobs.sets = 1;
+        knobs.tags = 16;
+        knobs.load_pct = 40;
+        knobs.store_pct = 60;
+        knobs.clean_shared_pct = 0;
+        knobs.retry_pct = 0;
+        knobs.retry_wb_pct = 100;
+        knobs.grant_first_pct = 0;
+        knobs.repeat_wb_retry = 1;
+        knobs.error_pct = 0;
+        knobs.wb_error_pct = 0;
+        knobs.agent_per_mille = 0;
+        knobs.rogue_per_mille = 0;
+        knobs.need[EvRetry] = 20;
+      end
+      "l2_link_down_at_first_idle": begin
+        knobs.requests = 400;
+        knobs.sets = 4;
+        knobs.tags = 4;
+        knobs.load_pct = 50;
+        knobs.store_pct = 50;
+        knobs.clean_shared_pct = 0;
+        knobs.retry_pct = 0;
+        knobs.retry_wb_pct = 0;
+        knobs.error_pct = 0;
+        knobs.wb_error_pct = 0;
+        knobs.agent_per_mille = 0;
+        knobs.rogue_per_mille = 0;
+        knobs.tx_credit_pct = 100;
+        knobs.idle_snoops = 16;
+      end
+      "l2_hits_beside_parked_loads": begin
+        knobs.requests = 0;
+        knobs.retry_pct = 0;
+        knobs.retry_wb_pct = 0;
+        knobs.error_pct = 0;
+        knobs.wb_error_pct = 0;
+        knobs.agent_per_mille = 0;
+        knobs.rogue_per_mille = 0;
+        knobs.tx_credit_pct = 100;
+        knobs.delay_min = 4;
+        knobs.delay_max = 10;
       end
       default: return 0;
     endcase

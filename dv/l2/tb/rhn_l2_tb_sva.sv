@@ -40,8 +40,9 @@ module rhn_l2_tb_sva
   int txreq_usable, txrsp_usable, txdat_usable;
   logic [2:0] txreq_crd_q, txrsp_crd_q, txdat_crd_q;
 
+  // credits are discarded once the link has been down long enough that nothing can leave
   always_ff @(posedge bus.clk_i) begin
-    if (in_reset || !bus.link_up_out) begin
+    if (in_reset || !link_may_send) begin
       txreq_given <= 0;
       txrsp_given <= 0;
       txdat_given <= 0;
