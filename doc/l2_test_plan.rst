@@ -550,6 +550,32 @@ and fails when one of them is lower than it needs.
        every 80 cycles and then given one a cycle, so that snoop responses
        and CompAcks queue together on TXRSP.
      - Link (flits wait for credits)
+   * - l2_hits_beside_parked_loads
+     - Twelve Loads miss and the home holds their completions for 4,000
+       cycles. A stream of 48 Loads then follows, one a cycle, in groups of
+       a Load to one of the missing lines and three hits, with every set
+       used once. The second hit of a group shares the tag bank of the
+       parked Load's set whether the bank is taken from the two low or the
+       two high set bits. The 36 hits must be answered within 46 cycles of
+       the first, one response a cycle.
+     - Performance (hits to distinct sets), Requests meeting on one line
+   * - l2_repeated_retry_to_writeback
+     - Loads and Stores to 16 lines of one set, so that most misses evict.
+       Every WriteBackFull and Evict gets a RetryAck, a second RetryAck two
+       cycles later and a PCrdGrant at least eight cycles after the first.
+       The model predicts an ``L2ErrUnexpectedRsp`` for each second RetryAck
+       and exactly one resend after the grant.
+     - Retry and credit grants, Transaction states (writebacks)
+   * - l2_link_down_at_first_idle
+     - After random traffic has drained, SnpOnce goes to 16 cached lines,
+       one at a time and each at a different phase of the polling. The
+       fabric reads ``RHN_L2_STATUS`` back to back and takes the link down
+       at the first IDLE after the snoop, for six cycles. A read that
+       returns IDLE in cycle *c* reflects the cache in cycle *c* − 2, so no
+       flit may have been on a transmit port in *c* − 2 or later. No flit
+       may leave once the link is down, and the home must hold every
+       answer.
+     - Link-up handshake, Idle
 
 Situations
 ~~~~~~~~~~
@@ -646,6 +672,11 @@ late reuses on each. No top-level test has yet shown a snoop answered from a
 freed buffer entry or after a CopyBackWrData release
 (``snoops_on_freed_buffer``, ``snoops_after_release``), so both are covered
 by the model check only.
+
+l2_hits_beside_parked_loads, l2_repeated_retry_to_writeback and
+l2_link_down_at_first_idle were added later and were run on seeds 1 to 5 on
+the 64-set build. All three passed on every seed, and the hits beside parked
+Loads were answered over 46 cycles on each.
 
 .. list-table::
    :header-rows: 1

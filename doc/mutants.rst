@@ -1096,12 +1096,34 @@ copy-back error that the cache log does not show as predicted. It is listed
 in the known-failing list until that is decided.
 
 ``l2_compack_behind_snoop_responses`` was written for c24. It holds TXRSP
-credits back for 40 of every 80 cycles under dense snoops. It fails on seed 1
-without a mutant, because the model ends owing a victim, the same
-disagreement as ``l2_load_parks_on_retried_writeback``. It is listed as known
-failing and is not named by c24, whose status stays empty.
+credits back for 40 of every 80 cycles under dense snoops. Since the model's
+handling of owed victims was corrected, it passes on seeds 1 to 5 and has left
+the known-failing list. c24 survives it, so the row's status stays empty.
 
-c06, c17, c24 and c26 have no further test yet and are unwaived survivors.
+c17 names ``l2_repeated_retry_to_writeback``. The home refuses every
+WriteBackFull and Evict, repeats the RetryAck two cycles later and grants at
+least eight cycles after the first. The row is killed on seed 1 by the
+assertion ``RefusedWhileSent`` of ``rhn_l2_wb``, which fires on the second
+RetryAck before the model's checks are reached.
+
+c26 names ``l2_link_down_at_first_idle``. Single SnpOnce snoops go to an idle
+cache while the fabric polls ``RHN_L2_STATUS`` back to back, and the link is
+taken down at the first IDLE after each. A read that returns IDLE in cycle
+*c* reflects the cache in cycle *c* − 2, because IDLE is registered and the
+APB read data is registered once more. The row is killed on seed 1 by that
+check (IDLE read in cycle 1157 with a SnpResp on TXRSP in cycle 1155). The
+home received every answer, because the flit has always left before IDLE can
+be read, so the lost flit of the proposed test does not occur.
+
+``l2_hits_beside_parked_loads`` was written for c06. It places a Load on an
+outstanding miss in every fourth cycle of a hit stream, with the hit two
+cycles later in the same tag bank under either decode of the bank from the
+set. It passes on seeds 1 to 5 without a mutant, with 36 hits answered over
+46 cycles, and c06 gives the same figure, so the row's status stays empty.
+The specification does not say which set bits select the tag bank, and why
+the stream does not show the row is not known.
+
+c06 and c24 remain unwaived survivors.
 
 ``make mutants BLOCK=l2 JOBS=2`` was then run once on the project machine and
 took 162 seconds, 90 of them for the build. It killed 22 rows, found c07, c11
