@@ -1125,6 +1125,10 @@ the stream does not show the row is not known.
 
 c06 and c24 remain unwaived survivors.
 
+``make mutants BLOCK=l2 JOBS=2`` was then run once more and took 173
+seconds, 96 of them for the build. It killed 24 rows, found c07, c11 and c21
+equivalent and left c06 and c24 as unwaived survivors, so the run fails.
+
 ``make mutants BLOCK=l2 JOBS=2`` was then run once on the project machine and
 took 162 seconds, 90 of them for the build. It killed 22 rows, found c07, c11
 and c21 equivalent, left c06, c17, c24 and c26 as unwaived survivors and
