@@ -51,8 +51,9 @@ for every channel and behavioural models of everything outside the slice.
        of order. Read and write errors can be injected.
    * - AXI4 memory (axi)
      - Memory with read and write latencies of 120 ± 40 cycles and random
-       backpressure on AW, W, AR, R and B, except in the latency, throughput
-       and domain-exit tests. B responses and the R bursts of different IDs
+       backpressure on AW, W, AR, R and B, except in the latency, throughput,
+       throughput_saturation and domain-exit tests, which measure the
+       slice against the plain 120 ± 40 cycle memory of the requirements. B responses and the R bursts of different IDs
        come back in any order and R beats of different IDs interleave. A
        write takes effect when its B response is offered, and a read takes
        its data when its first beat is offered. The W beats of a write are

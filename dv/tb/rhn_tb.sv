@@ -988,7 +988,7 @@ module rhn_tb;
     axi_out = '0;
     // the measured tests run without memory backpressure
     if (!$value$plusargs("AXI_BACKPRESSURE=%d", num))
-      num = !(test_name inside {"throughput", "domain_exit_under_load", "latency"});
+      num = !(test_name inside {"throughput", "throughput_saturation", "domain_exit_under_load", "latency"});
     axi_backpressure = num != 0;
     // the test name and the seed pick the W-first mode, so one seed runs both modes across the suite
     if (!$value$plusargs("AXI_WDATA_FIRST=%d", num)) begin
