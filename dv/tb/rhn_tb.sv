@@ -447,6 +447,9 @@ module rhn_tb;
                   int'(txdat_flit.home_nid), int'(txdat_flit.opcode), int'(txdat_flit.resp_err),
                   resp_int(txdat_flit.resp), resp_int(txdat_flit.fwd_state), int'(txdat_flit.dbid),
                   int'(txdat_flit.data_id), int'(txdat_flit.be), txdat_flit.data);
+      if (trace_level >= 2)
+        $display("tb @%0d: TXDAT %s to %0d txn %0d dbid %0d beat %0d err %0d", cycle, txdat_flit.opcode.name(),
+                 txdat_flit.tgt_id, txdat_flit.txn_id, txdat_flit.dbid, txdat_flit.data_id, txdat_flit.resp_err);
       buf_dat.push_back(txdat_flit);
     end
     if (rn_up) begin

@@ -10,6 +10,12 @@ task automatic wait_line_read(longint la, longint since, int limit = 4000);
   end
 endtask
 
+function automatic int io_outstanding();
+  int total = 0;
+  for (int node = NumClusters; node < NumRequesters; node++) total += env.requester[node].outstanding;
+  return total;
+endfunction
+
 // Fifty-nine reads with CompAck wait 3,000 cycles at memory, so that the general pool keeps one free entry.
 // Eight ReadOnce without CompAck then take it in turn while the data of the ones before is held at memory.
 task automatic test_read_entry_reuse();
@@ -59,10 +65,10 @@ task automatic test_read_entry_reuse();
   wait_cycles(10);
   set_quiesce(1);
   idle_seen = 0;
-  while (env.requester[16].outstanding + env.requester[17].outstanding + env.requester[18].outstanding +
-         env.requester[19].outstanding > 0) begin
+  while (io_outstanding() > 0) begin
     apb_read(RegStatus, status);
-    if (status[StatusIdle] && !idle_seen) begin
+    // the status is that of a cycle before the read completed, so only data still due now makes IDLE wrong
+    if (status[StatusIdle] && io_outstanding() > 0 && !idle_seen) begin
       idle_seen = 1;
       fail($sformatf("RHN_STATUS.IDLE set at cycle %0d while read data was still due from memory", cycle));
     end
