@@ -313,7 +313,7 @@
         moved = 1;
       end
 
-      // read data; a beat injected for a free slot is kept from the model
+      // read data, where a beat injected for a free slot is kept from the model
       if (out.rvalid && !in.rready) begin
         r_held_cycles++;
         r_held_run++;

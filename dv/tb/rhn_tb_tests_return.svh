@@ -199,8 +199,8 @@ task automatic test_txdat_starved_reads();
            txdat_during, reads_during, beats_during, held_during, AxiVariant ? env.axi.r_held_longest : 0);
   if (txdat_during > MaxHeld) fail($sformatf("%0d TXDAT flits left on at most %0d credits", txdat_during, MaxHeld));
 
-  // on axi the port takes no more R beats than it sent on TXDAT and its queue of four holds; on dmt the data
-  // buffer takes every read
+  // On axi the port takes no more R beats than it has sent on TXDAT plus the four its queue holds. On dmt the
+  // data buffer takes every read.
   if (AxiVariant) begin
     if (held_during == 0) fail("RREADY never held back a read beat while TXDAT had no credits");
     if (beats_during > txdat_during + 4)
