@@ -969,7 +969,10 @@ endtask
 
 // a fresh set of caches, requesters and memory, as after a system reset
 task automatic restart_env();
+  int errors_before = env.errors;
   env = new(int'(HomeNodeId), int'(SubordinateNodeId), int'(SliceId), seed + 17);
+  // the failures found before the reset still count
+  env.errors = errors_before;
   rhn_dpi_reset();
   buf_snp.delete();
   buf_rsp0.delete();
