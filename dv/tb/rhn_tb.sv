@@ -447,6 +447,9 @@ module rhn_tb;
                   int'(txdat_flit.home_nid), int'(txdat_flit.opcode), int'(txdat_flit.resp_err),
                   resp_int(txdat_flit.resp), resp_int(txdat_flit.fwd_state), int'(txdat_flit.dbid),
                   int'(txdat_flit.data_id), int'(txdat_flit.be), txdat_flit.data);
+      if (trace_level >= 2)
+        $display("tb @%0d: TXDAT %s to %0d txn %0d dbid %0d beat %0d err %0d", cycle, txdat_flit.opcode.name(),
+                 txdat_flit.tgt_id, txdat_flit.txn_id, txdat_flit.dbid, txdat_flit.data_id, txdat_flit.resp_err);
       buf_dat.push_back(txdat_flit);
     end
     if (rn_up) begin
@@ -988,7 +991,7 @@ module rhn_tb;
     axi_out = '0;
     // the measured tests run without memory backpressure
     if (!$value$plusargs("AXI_BACKPRESSURE=%d", num))
-      num = !(test_name inside {"throughput", "domain_exit_under_load", "latency"});
+      num = !(test_name inside {"throughput", "throughput_saturation", "domain_exit_under_load", "latency"});
     axi_backpressure = num != 0;
     // the test name and the seed pick the W-first mode, so one seed runs both modes across the suite
     if (!$value$plusargs("AXI_WDATA_FIRST=%d", num)) begin

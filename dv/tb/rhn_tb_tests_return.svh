@@ -10,6 +10,12 @@ task automatic wait_line_read(longint la, longint since, int limit = 4000);
   end
 endtask
 
+function automatic int io_outstanding();
+  int total = 0;
+  for (int node = NumClusters; node < NumRequesters; node++) total += env.requester[node].outstanding;
+  return total;
+endfunction
+
 // Fifty-nine reads with CompAck wait 3,000 cycles at memory, so that the general pool keeps one free entry.
 // Eight ReadOnce without CompAck then take it in turn while the data of the ones before is held at memory.
 task automatic test_read_entry_reuse();
@@ -59,10 +65,10 @@ task automatic test_read_entry_reuse();
   wait_cycles(10);
   set_quiesce(1);
   idle_seen = 0;
-  while (env.requester[16].outstanding + env.requester[17].outstanding + env.requester[18].outstanding +
-         env.requester[19].outstanding > 0) begin
+  while (io_outstanding() > 0) begin
     apb_read(RegStatus, status);
-    if (status[StatusIdle] && !idle_seen) begin
+    // the status is that of a cycle before the read completed, so only data still due now makes IDLE wrong
+    if (status[StatusIdle] && io_outstanding() > 0 && !idle_seen) begin
       idle_seen = 1;
       fail($sformatf("RHN_STATUS.IDLE set at cycle %0d while read data was still due from memory", cycle));
     end
@@ -193,8 +199,8 @@ task automatic test_txdat_starved_reads();
            txdat_during, reads_during, beats_during, held_during, AxiVariant ? env.axi.r_held_longest : 0);
   if (txdat_during > MaxHeld) fail($sformatf("%0d TXDAT flits left on at most %0d credits", txdat_during, MaxHeld));
 
-  // on axi the port takes no more R beats than it sent on TXDAT and its queue of four holds; on dmt the data
-  // buffer takes every read
+  // On axi the port takes no more R beats than it has sent on TXDAT plus the four its queue holds. On dmt the
+  // data buffer takes every read.
   if (AxiVariant) begin
     if (held_during == 0) fail("RREADY never held back a read beat while TXDAT had no credits");
     if (beats_during > txdat_during + 4)
