@@ -465,9 +465,9 @@ Home read return on axi. Each test or run is followed by its status on seed 1 un
        waits on the memory port's job input and takes the next slot that frees. The reads behind it are picked
        round-robin over the entries by ``rhn_flow``, not oldest first, because an age order over 64 entries
        would add a second arbiter to the read queue for a wait that the throughput tests show to be short.
-     - ``throughput`` and ``throughput_saturation`` on axi, reporting peak slot use. ``throughput`` passes on
-       seeds 1 to 5 (0.486 to 0.493). ``throughput_saturation`` reaches 0.440 to 0.487 and misses on seed 4
-       (see Known issues)
+     - ``throughput`` and ``throughput_saturation`` on axi, reporting peak slot use. Both pass on seeds 1 to
+       5 (0.486 to 0.493) with the memory model of the requirements. Under random AXI backpressure
+       ``throughput_saturation`` reaches 0.440 on seed 4 (see Known issues, Throughput under AXI backpressure)
    * - A2
      - Cluster 3's ReadUnique gets RespSepData after its snoops, while its memory data waits in the R queue
        because TXDAT has no credits. If cluster 3 sends CompAck then, the entry retires, and a later
@@ -491,8 +491,7 @@ Home read return on axi. Each test or run is followed by its status on seed 1 un
        reports idle while the read's data is still due from memory.
      - moderate
      - Idle also requires no read slot in use, an empty R queue and no beat waiting for TXDAT.
-     - ``read_entry_reuse`` on axi checks IDLE while read data is due (that check passes, the test fails on
-       another check, see Known issues)
+     - ``read_entry_reuse`` on axi checks IDLE while read data is due (passes)
    * - A5
      - An R beat whose RID names a free read slot (first cycle after reset, or a wrong RID) is accepted and
        sent as CompData to node 0 with TxnID 0.
