@@ -89,16 +89,16 @@ Missing features and checks
        arbitration, and reset.
    * - Read data returned through the AXI memory port
      - The axi variant returns home read data through read slots of ``rhn_mem_axi``, and the entry of such a
-       read retires as a direct read does (Rona-HN home node slice, Home read return on axi). ``make lint`` and
-       ``make elab`` were run on the two slice tops only, and ``make coverage``, ``make formal``, ``make
-       mutants``, ``make gate`` and ``make pnr`` have not been run since the change. No formal property covers
-       the read slots or the TXDAT arbitration, whose checks are concurrent assertions run in simulation. The
-       reduced layout build of ``rhn_mem_axi`` keeps 64 read slots, because ``ReadSlots`` is not passed from
-       the top.
+       read retires as a direct read does (Rona-HN home node slice, Home read return on axi). ``make gate
+       VARIANT=axi`` and the layout of the axi units have not been run on the changed RTL. No formal property
+       covers the read slots or the TXDAT arbitration, whose checks are concurrent assertions run in
+       simulation. The reduced layout build of ``rhn_mem_axi`` keeps 64 read slots, because ``ReadSlots`` is
+       not passed from the top.
    * - Cluster cache
      - The eight units of ``rhn_l2_top`` run under the cache's top-level testbench and C reference model
-       (``make test BLOCK=l2``), where every test passes on seeds 1 to 5, and under the system test with the
-       slice (``make test BLOCK=system``). The layout of the cache has not been run, and its full-size
+       (``make test BLOCK=l2``) and under the system test with the slice (``make test BLOCK=system``). Its own
+       table of planted faults passes with two rows waived (``make mutants BLOCK=l2``). The layout of the
+       cache, its coverage, its formal proofs and its gate-level check have not been run, and its full-size
        synthesis does not meet 360 MHz (see Cluster cache timing).
    * - Cluster cache unit ports
      - Apart from the pipeline's unit testbench and the top-level tests, each unit was simulated only by its

@@ -52,10 +52,12 @@ reconfiguration of snoop domains and filter ways. Two variants exist: `dmt` with
 
 Continuous integration runs `.ci/run`, which calls the commands below. The commands on one line run side by
 side, each in its own build folder, and `JOBS` is half the machine's cores, rounded up (4 on the project
-machine). The unit testbenches do not depend on the variant, so they run once, under the dmt target.
+machine). The unit testbenches and the cluster cache's tests do not depend on the variant, so they run once,
+under the dmt target.
 
 ```
 make lint &  make elab &  make test VARIANT=dmt JOBS=4 BUILD=build/dmt &  make top VARIANT=axi JOBS=4 BUILD=build/axi &  wait
+make test BLOCK=system VARIANT=dmt JOBS=4 BUILD=build/system_ci &  make test BLOCK=system VARIANT=axi JOBS=4 BUILD=build/system_ci &  make mutants BLOCK=l2 JOBS=4 BUILD=build/mutants_l2_ci &  wait
 make formal JOBS=2 BUILD=build/formal_ci &  make mutants JOBS=4 BUILD=build/mutants_ci &  make coverage JOBS=4 BUILD=build/coverage_ci &  wait
 ```
 
@@ -87,6 +89,9 @@ the commits after them, differ only in documents and layout scripts that CI does
 | make test VARIANT=dmt SEED=7 | unit testbenches and every top-level test of the dmt variant, `JOBS` at a time |
 | make test VARIANT=axi TEST=name | one top-level test against `rhn_top_axi` and its AXI4 memory model |
 | make test BLOCK=l2 [TEST=name] | the cluster cache's top-level tests, or one of them |
+| make test BLOCK=system VARIANT=dmt [TEST=name] | the system test of four cluster caches and the slice |
+| make mutants BLOCK=l2 | the cluster cache's own table of planted faults |
+| make synth BLOCK=l2 | full-size synthesis of the cluster cache, timed before placement |
 | make formal | SymbiYosys proofs at reduced sizes, then the same properties as SVA under Verilator |
 | make mutants | the 30 planted faults on one schema copy of the RTL per testbench |
 | make coverage | line, branch and cover-point coverage over both variants' top-level tests |
