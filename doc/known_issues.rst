@@ -131,6 +131,15 @@ Weaknesses
        ``throughput_saturation`` draws ARREADY in 44% and RVALID in 69% of the cycles and reaches 0.440, because
        0.45 transactions a cycle need about 0.66 R beats a cycle and that R channel is then 96% busy. AXI address
        queues of four requests (kept) raised that figure from 0.435, and queues of eight gave 0.439.
+   * - Cluster cache receive buffers
+     - ``rhn_l2_link_route`` registers every RXRSP and RXDAT flit in the cycle after it arrives and routes it
+       from that register, because both channels are always sunk. The receive buffers in ``rhn_l2_link`` that
+       the flits still pass through are read only by assertions, so their storage is dead logic that synthesis
+       removes. They are still to be taken out of the RTL, with the credit return counted without them.
+   * - Shared front ends
+     - ``rhn_l2_cfg`` repeats the APB front end of ``rhn_cfg_regs``, and the cache testbench's DPI layer
+       repeats a data-conversion helper of the slice's DPI source. Each is still to become one module or one C
+       source used by both blocks.
    * - Walker pool size
      - The walker pool holds 10 entries. With 20, as first planned, the exit of a cluster holding 4,000 lines
        (30% dirty) took 7,400 cycles but left the other requesters 62 to 63% of their sustained figure. With
