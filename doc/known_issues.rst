@@ -33,15 +33,16 @@ Missed targets
        of ``rhn_flow`` by ``NumEntries``. A run of ``make synth VARIANT=dmt`` on the current RTL was
        stopped in technology mapping, unfinished, and the other synthesis targets were not run.
    * - Cluster cache timing
-     - ``make synth BLOCK=l2`` maps ``rhn_l2_top`` at full size to 179,216 cells and 97 macros. Timed before
-       placement at the slow corner it has a worst slack of −8.47 ns against 2.78 ns. The failing paths start
-       at the read pointer of the RXDAT receive buffer, whose head feeds the MSHR acceptance, and 9.5 ns of
-       their delay is in three unbuffered nets of fanout 265 that select the 338-bit head. Their logic is 20
-       gates deep. The path from the pipe's P3 register through the request offer, the link arbiter and the
-       credit check into the TXREQ port register takes 0.87 ns (17 gates), and the fill register is reached
-       from the route registers and from the pipe in at most 1.16 ns. The worst input path (RXDAT route
-       decode) has 0.61 ns of slack inside the 40% of the period left to the cache. No placed or routed
-       figure exists yet.
+     - ``make synth BLOCK=l2`` maps ``rhn_l2_top`` at full size and times it before placement at the slow corner
+       against 2.78 ns. Three runs were made: 179,216 cells and 97 macros with a worst slack of −8.47 ns, then
+       173,371 cells with −5.02 ns (the best figure, on commit 785be29), and, after the RXRSP and RXDAT flits
+       were registered in ``rhn_l2_link_route`` with the MSHR select decoded into copies, 166,359 cells with
+       −5.21 ns (on commit dea0395). In the last run every failing path starts at the registered DataID bit of
+       the RXDAT flit, which drives 257 loads directly and 265 through one buffer into the beat logic of every
+       MSHR. About 5.6 ns of the path is in those two unbuffered nets and its logic after them is ten gates
+       deep, so the fix is a per-beat select decoded on the way in and registered in copies, as the MSHR select
+       already is. The path from the pipe's P3 register through the request offer, the link arbiter and the
+       credit check into the TXREQ port register takes 0.87 ns (17 gates). No placed or routed figure exists.
    * - Retry fairness proof at full size
      - ``make formal`` proves retry fairness and the grant bound with 4+2 and 8+4 requesters only. With 16+4
        neither k-induction nor PDR closed within ten minutes on two cores. Formal proofs, section Retry

@@ -245,7 +245,7 @@ been run, and its full-size synthesis misses 360 MHz (doc/known_issues.rst, Clus
 | top-level tests | all pass | 32 of 33 pass on seeds 1 to 5; l2_error_log_fields fails on seeds 2 and 4 | make test BLOCK=l2 SEED=n |
 | pipeline unit tests at 64 and 1,024 sets | all pass | 21 of 21 on seeds 1 to 3 | make unit UNIT=l2_pipe SEED=n |
 | planted faults, the cache's own table | every row killed or proved equivalent, at most 2 waived | see doc/mutants.rst | make mutants BLOCK=l2 |
-| full-size synthesis, slow corner before placement | no negative slack at 360 MHz | see Known issues | make synth BLOCK=l2 |
+| full-size synthesis, slow corner before placement | no negative slack at 360 MHz | 166,359 cells and 97 macros, worst slack −5.21 ns (best −5.02 ns) from the fanout of one registered RXDAT bit, missed | make synth BLOCK=l2 |
 | rumur message protocol model, two caches and the home on one line | no error | 785,766 states, 109 s | make model |
 | rumur pipeline model, two lines, one way, one MSHR | no error | 898,754 states, 54 s | make model |
 
