@@ -21,12 +21,15 @@ Missed targets
        ordering and retirement rules of the specification with the testbench's memory models.
    * - Layout
      - ``make pnr VARIANT=dmt`` lays out each unit alone at the sizes of the README. ``rhn_hazard``, ``rhn_cfg``
-       and ``rhn_ingress`` pass at both corners. ``rhn_snoop`` was stopped in detailed routing and
-       ``rhn_sf_bank`` in clock tree synthesis, both unfinished, and ``rhn_flow``, ``rhn_dbuf`` and
-       ``rhn_mem_dmt`` were not started, because at most two units fit in the memory of the project machine at
-       a time and detailed routing of one unit takes about two hours on two cores. ``rhn_dbuf`` has not yet run with its register files placed by
-       hand, and ``rhn_mem_dmt`` not at 16 entries and 16 write slots. The axi units (``rhn_mem_axi``, and
-       ``rhn_cfg`` and ``rhn_flow`` without direct memory transfer) were not run.
+       and ``rhn_ingress`` pass at both corners. ``rhn_dbuf``, with its register files placed by
+       ``syn/dbuf_macros.tcl``, passed placement, clock tree synthesis and global routing, and was stopped in the
+       second pass of detailed routing with 12,352 violations left after the first. ``rhn_sf_bank`` ended in
+       global routing with 24 overflowed tracks in the channels between its four macros, and with 8 µm macro
+       channels it passed global routing and was stopped early in detailed routing. Both were stopped to free
+       memory for the continuous integration run, so neither counts as an attempt at the figures. ``rhn_snoop``,
+       ``rhn_flow`` and ``rhn_mem_dmt`` have not been laid out to the end, because at most two units fit in the
+       memory of the project machine at a time and detailed routing of one unit takes two hours or more. The
+       axi units (``rhn_mem_axi``, and ``rhn_cfg`` and ``rhn_flow`` without direct memory transfer) were not run.
    * - Full-size synthesis
      - The ``make synth`` and ``make synth-units`` figures in the README were taken on an earlier revision of the
        RTL, before the port registers, the second filter request port, the 32 memory write slots and the sizing

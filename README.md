@@ -182,8 +182,8 @@ laid out.
 | rhn_cfg | 32 entries, 256 sets | 18,122 | | +471.7 ps, not recorded | +11.7 ps, +13.2 ps | 0 | 0 | before 67ad175 | passes |
 | rhn_ingress | 32 entries | 24,609 | 26,228 | +402.6 ps, +787.6 ps | +19.5 ps, +19.4 ps | 0 | 0 | c9f2a28 | passes |
 | rhn_snoop | 32 entries | 21,525 | | | | | | c9f2a28 | stopped in the third pass of detailed routing with about 1,940 violations left, not finished |
-| rhn_sf_bank | 256 sets | 27,736 with 4 RAM macros | | | | | | ae5ffa4 | stopped in clock tree synthesis after a clean placement, not finished |
-| rhn_dbuf | 32 entries | 25,813 with 8 register-file macros | | | | | | | not yet run with the new macro placement |
+| rhn_sf_bank | 256 sets | 27,736 with 4 RAM macros | | | | | | 8d60677 | ended in global routing with 24 overflowed tracks between the macros; with 8 µm macro channels it passed global routing and was stopped in detailed routing, not finished |
+| rhn_dbuf | 32 entries | 25,813 with 8 register-file macros | | | | | | 8d60677 | placed with the hand-placed register files, routed globally, stopped in the second pass of detailed routing with 12,352 violations after the first, not finished |
 | rhn_flow | 16 entries | 38,995 | | | | | | | not yet run |
 | rhn_mem_dmt | 16 entries, 16 write slots | 34,120 | | | | | | | not yet run at this size |
 | rhn_mem_axi | 32 entries | 39,355 | | | | | | | not run, see below |
