@@ -45,10 +45,12 @@ lint:
 	done
 
 # elab: yosys reads the whole design; no latch, loop, undriven or multiply driven net
+# Yosys runs on one thread here: its threaded opt_clean once ran for over half an hour on rhn_top_axi,
+# where one thread takes under two minutes.
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for top in $(TOPS) $(UNIT_BUILDS); do \
 	  echo "elab $$top"; \
-	  TOP=$$top BUILD=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/$$top.log -c syn/elab.tcl; \
+	  TOP=$$top BUILD=$(BUILD)/elab YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab/$$top.log -c syn/elab.tcl; \
 	done
 
 # unit testbenches
