@@ -45,7 +45,7 @@ lint:
 	done
 
 # elab: yosys reads the whole design; no latch, loop, undriven or multiply driven net
-# Yosys runs on one thread here: its threaded opt_clean once ran for over half an hour on rhn_top_axi,
+# Yosys runs on one thread here: its threaded opt_clean once ran for 29 minutes without ending on rhn_top_axi,
 # where one thread takes under two minutes.
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for top in $(TOPS) $(UNIT_BUILDS); do \

@@ -65,22 +65,26 @@ Every top-level test starts from an initial block of its own, so Verilator write
 function, and the compile of one testbench spreads over `JOBS` processes. The testbench is compiled at -O1,
 which takes about 60% of the CPU time of -O2 while the tests run as fast.
 
-The table gives the time of each target of one run of `.ci/run` on a clean clone with an empty HOME, on two
-cores (`env -i HOME= PATH=$PATH taskset -c 0,1 .ci/run`, so `JOBS=1`) and on all eight cores of the project
-machine (`env -i HOME= PATH=$PATH .ci/run`, `JOBS=4`). Each time is that of the target while the others of its
-stage ran beside it. The two-core run was made on commit 3d881c4 and the eight-core run on bbb9354. They, and
-the commits after them, differ only in documents and layout scripts that CI does not run.
+The table gives the time of each target of one run of `.ci/run` on a clean clone with an empty HOME
+(`env -i HOME= PATH=$PATH .ci/run`). Each time is that of the target while the others of its stage ran beside
+it. The eight-core run was made on commit b6275b7 with `JOBS=4`; the commits after it change only documents
+and comments. The two-core column (`taskset -c 0,1`, so `JOBS=1`) is from commit 3d881c4, before the cluster
+cache tests, the system test and the cache's planted faults joined the run, and has not been measured since.
+Those three add 465 s to the dmt stage and 153 s of stage time on eight cores.
 
-| target | two cores | eight cores |
+| target | two cores, 3d881c4 | eight cores, b6275b7 |
 |---|---|---|
-| make lint | 39 s | 17 s |
-| make elab | 394 s | 218 s |
-| make test VARIANT=dmt (unit testbenches and dmt top-level tests) | 1,080 s | 295 s |
-| make top VARIANT=axi | 700 s | 182 s |
-| make formal JOBS=2 | 1,436 s | 409 s |
-| make mutants | 1,474 s | 206 s |
-| make coverage | 1,854 s | 438 s |
-| whole run | 2,934 s (49 minutes) | 733 s (12 minutes) |
+| make lint | 39 s | 24 s |
+| make elab | 394 s | 284 s |
+| make test VARIANT=dmt (unit testbenches, cluster cache tests, dmt top-level tests) | 1,080 s | 465 s |
+| make top VARIANT=axi | 700 s | 188 s |
+| make test BLOCK=system VARIANT=dmt | | 146 s |
+| make test BLOCK=system VARIANT=axi | | 153 s |
+| make mutants BLOCK=l2 | | 150 s |
+| make formal JOBS=2 | 1,436 s | 443 s |
+| make mutants | 1,474 s | 225 s |
+| make coverage | 1,854 s | 531 s |
+| whole run | 2,934 s (49 minutes) | 1,149 s (19 minutes) |
 
 | command | does |
 |---|---|
@@ -123,7 +127,7 @@ hang. Figures from the top-level testbench are for seeds 1 to 5 of the test name
 | fairness, proved | holds | proved at 4+2 and 8+4 requesters | | make formal |
 | formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass, 234 s with JOBS=2 | | make formal |
 | planted faults | 30 rows, each killed or proved equivalent, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | | make mutants |
-| line and branch coverage over both variants | 90% each, every cover point hit | 98.6% lines, 98.4% branches, 75 of 77 cover points (2 listed with reasons) | | make coverage |
+| line and branch coverage over both variants | 90% each, every cover point hit | 98.9% lines, 98.2% branches, 87 of 89 cover points (2 listed with reasons) | | make coverage |
 | layout of each unit alone at the reduced sizes | every net routed, no DRC violation, no negative slack at WC and BC | 3 of 8 units pass (rhn_hazard, rhn_cfg, rhn_ingress), the others not yet laid out to the end, missed | not run, missed | make pnr VARIANT=... |
 | gate level at 32 entries and 256 sets, reset from X in Icarus | control outputs known after reset | passes, 327,585 cells | passes, 317,532 cells | make gate VARIANT=... |
 | gate level at 32 entries and 256 sets, smoke test in Verilator | passes | passes, 327,585 cells | passes, 317,532 cells | make gate VARIANT=... |
@@ -242,7 +246,7 @@ been run, and its full-size synthesis misses 360 MHz (doc/known_issues.rst, Clus
 | misses to distinct lines, home with a fixed 150-cycle round trip | at least 0.192 fills a cycle | 0.200 to 0.201 | make test BLOCK=l2 TEST=l2_miss_stream |
 | snoop without data, RXSNP to TXRSP, unloaded | at most 8 cycles | 6 cycles | make test BLOCK=l2 TEST=l2_snoop_latency |
 | flush of the full array (8,192 lines, a quarter dirty), home answering in 30 cycles | within 40,000 cycles | 38,554 to 38,649 cycles | make test BLOCK=l2 TEST=l2_flush_full |
-| top-level tests | all pass | 32 of 33 pass on seeds 1 to 5; l2_error_log_fields fails on seeds 2 and 4 | make test BLOCK=l2 SEED=n |
+| top-level tests | all pass | 37 tests, every one passes on seeds 1 to 5 except l2_error_log_fields on seeds 2 and 4 | make test BLOCK=l2 SEED=n |
 | pipeline unit tests at 64 and 1,024 sets | all pass | 21 of 21 on seeds 1 to 3 | make unit UNIT=l2_pipe SEED=n |
 | planted faults, the cache's own table | every row killed or proved equivalent, at most 2 waived | see doc/mutants.rst | make mutants BLOCK=l2 |
 | full-size synthesis, slow corner before placement | no negative slack at 360 MHz | 166,359 cells and 97 macros, worst slack −5.21 ns (best −5.02 ns) from the fanout of one registered RXDAT bit, missed | make synth BLOCK=l2 |
