@@ -33,8 +33,13 @@ Missed targets
    * - Full-size synthesis
      - The ``make synth`` and ``make synth-units`` figures in the README were taken on an earlier revision of the
        RTL, before the port registers, the second filter request port, the 32 memory write slots and the sizing
-       of ``rhn_flow`` by ``NumEntries``. A run of ``make synth VARIANT=dmt`` on the current RTL was
-       stopped in technology mapping, unfinished, and the other synthesis targets were not run.
+       of ``rhn_flow`` by ``NumEntries``. Two runs of ``make synth VARIANT=dmt`` on the current RTL were
+       stopped in technology mapping, unfinished, the second after three hours beside two layout runs, and the
+       other synthesis targets were not run.
+   * - Continuous integration time on two cores
+     - The two-core time in the README is from commit 3d881c4, before the cluster cache tests, the system test
+       and the cache's planted faults joined ``.ci/run``. It has not been measured since, so the run's time
+       on two cores against its 120-minute limit is known only from the eight-core run (1,149 s).
    * - Cluster cache timing
      - ``make synth BLOCK=l2`` maps ``rhn_l2_top`` at full size and times it before placement at the slow corner
        against 2.78 ns. Three runs were made: 179,216 cells and 97 macros with a worst slack of −8.47 ns, then

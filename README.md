@@ -70,7 +70,8 @@ The table gives the time of each target of one run of `.ci/run` on a clean clone
 it. The eight-core run was made on commit b6275b7 with `JOBS=4`; the commits after it change only documents
 and comments. The two-core column (`taskset -c 0,1`, so `JOBS=1`) is from commit 3d881c4, before the cluster
 cache tests, the system test and the cache's planted faults joined the run, and has not been measured since.
-Those three add 465 s to the dmt stage and 153 s of stage time on eight cores.
+The cluster cache tests run inside `make test VARIANT=dmt`, and the system test and the cache's planted faults
+form a stage of their own, which took 153 s on eight cores.
 
 | target | two cores, 3d881c4 | eight cores, b6275b7 |
 |---|---|---|
