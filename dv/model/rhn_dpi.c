@@ -208,6 +208,8 @@ int rhn_dpi_entry_reuse(int same_requester) { return (int)rhn_model_entry_reuse(
 
 int rhn_dpi_early_retired(void) { return (int)rhn_model_early_retired(); }
 
+int rhn_dpi_read_slot_return(int slot, int *src, int *txn_id) { return rhn_model_read_slot_return(slot, src, txn_id); }
+
 #ifdef __cplusplus
 }
 #endif

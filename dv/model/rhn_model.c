@@ -2372,6 +2372,14 @@ long rhn_model_entry_reuse(int same_requester) { return same_requester ? stat_re
 
 long rhn_model_early_retired(void) { return stat_early_retire; }
 
+int rhn_model_read_slot_return(int slot, int *src, int *txn_id) {
+  txn_t *t;
+  if (!cfg.axi || slot < 0 || slot >= READ_SLOTS || !(t = read_slots[slot])) return -1;
+  *src = t->src;
+  *txn_id = t->txn_id;
+  return port_sends_data(t);
+}
+
 int rhn_model_final_check(void) {
   int i, c, before = errors;
   line_t *ln;

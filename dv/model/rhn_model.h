@@ -197,6 +197,9 @@ int rhn_model_dir_holders(uint64_t line);
 long rhn_model_path_count(int path);
 long rhn_model_entry_reuse(int same_requester);
 long rhn_model_early_retired(void);
+/* requester and TxnID of the home read in an AXI read slot: 1 when the port sends its data to TXDAT, 0 when the
+   data goes to the data buffer, -1 when the slot is free */
+int rhn_model_read_slot_return(int slot, int *src, int *txn_id);
 
 #ifdef __cplusplus
 }
