@@ -50,6 +50,7 @@ package rhn_tb_pkg;
   import "DPI-C" function int rhn_dpi_path_count(input int path);
   import "DPI-C" function int rhn_dpi_entry_reuse(input int same_requester);
   import "DPI-C" function int rhn_dpi_early_retired();
+  import "DPI-C" function int rhn_dpi_read_slot_return(input int slot, output int src, output int txn_id);
 
   typedef bit [511:0] line_data_t;
 
@@ -921,12 +922,12 @@ package rhn_tb_pkg;
         end
         CacheStUd: begin
           if (roll < 50) store(la, env.rng.line(), random_mask());
-          else if (roll < 75) void'(issue(ReqWriteBackFull, la));
+          else if (roll < 75 || env.full_writebacks) void'(issue(ReqWriteBackFull, la));
           else void'(issue(ReqWriteBackPtl, la));
         end
         CacheStSd: begin
           if (roll < 35) void'(issue(ReqWriteBackFull, la));
-          else if (roll < 65) void'(issue(ReqWriteBackPtl, la));
+          else if (roll < 65) void'(issue(env.full_writebacks ? ReqWriteBackFull : ReqWriteBackPtl, la));
           else void'(issue(ReqMakeReadUnique, la));
         end
         default: ;
@@ -1272,6 +1273,8 @@ package rhn_tb_pkg;
     rhn_axi_memory axi;
     bit snoop_random;
     bit allow_make_invalid;
+    // random writebacks are all WriteBackFull, so no snoop is answered with partial data
+    bit full_writebacks;
     bit mix_mode;
     int mix_percent_io;
     int snoop_data_errors;
