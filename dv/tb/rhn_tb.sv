@@ -374,6 +374,7 @@ module rhn_tb;
     if (axi_in.arvalid && probe_armed && probe_end == 0) probe_end = cycle;
     if (env.axi.sample(axi_in)) last_activity = cycle;
     if (env.axi.read_issued) last_sn_read_txn = env.axi.last_read_id;
+    check_txdat_return(rn_up);
 `else
     if (sn_txreq_valid) begin
       take_tx(ChSnReq);

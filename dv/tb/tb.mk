@@ -26,6 +26,7 @@ TESTS := smoke read_home read_sep read_dmt read_dmt_sep forward snoop_data make_
          errors_flow_same_cycle snoop_errors_back_to_back make_invalid_writeback_crossing mem_order_two_waiters \
          error_request_in_chain retry_lane1_backpressure axi_wdata_first \
          read_entry_reuse home_read_same_line txdat_starved_reads axi_read_error_retired reset_mid_read \
+         txdat_return_alternation \
          random random_small random_config
 RANDOM_TESTS := random random_small random_config
 RANDOM_SEEDS := 1 2 3
@@ -38,8 +39,9 @@ RANDOM_SEEDS := 1 2 3
 #   axi_wdata_first: W beats taken ahead of their AW, which only a manager port can be offered
 #   axi_read_error_retired: an entry retires before its memory data only where the AXI port returns that data
 #     itself, and the DMT form of a read error on a retired entry is the ReadReceipt error in errors
+#   txdat_return_alternation: only the AXI port's read data queue shares TXDAT with the data buffer
 DMT_ONLY := read_dmt read_dmt_sep dmt_read_then_snoop_before_data
-AXI_ONLY := axi_mem_errors axi_wdata_first axi_read_error_retired
+AXI_ONLY := axi_mem_errors axi_wdata_first axi_read_error_retired txdat_return_alternation
 OTHER_ONLY_dmt := $(AXI_ONLY)
 OTHER_ONLY_axi := $(DMT_ONLY)
 TESTS := $(filter-out $(OTHER_ONLY_$(VARIANT)),$(TESTS))
