@@ -652,6 +652,31 @@ Tests
        read is offered while four reads are held at memory, with the same
        log.
      - reset with reads outstanding, R beat for a free read slot
+   * - txdat_return_alternation
+     - 8,000 cycles of random traffic from every requester on 256 coherent
+       and 16 I/O lines (axi only). About a quarter of the requesters have
+       DCT on. The memory answers in 20 to 60 cycles without backpressure,
+       interleaves the R beats of different IDs and sends B responses in
+       any order. TXDAT credits come back at once, so the slice holds one
+       in every cycle. Every 8 cycles a random cluster also writes back a
+       dirty line or stores into a unique one, because the random choices
+       seldom do. A port checker follows the read data queue from the R
+       handshakes. Each beat takes the requester and TxnID that the model
+       gives its read slot at the AR handshake, and a TXDAT flit with the
+       requester and TxnID of a queued beat is the memory port's, which must
+       be the queue head. A beat heads the queue from the cycle after its R
+       handshake, and TXDAT credits are counted as Port timing gives them.
+       The test fails when a memory beat heads the queue in a cycle in which
+       a credit is held and TXDAT in the next cycle is idle or carries a
+       data buffer beat right after another data buffer beat. Writebacks are
+       all WriteBackFull, because the beats of a read merged with partial
+       snoop data leave the queue for the data buffer at a time the ports do
+       not show, and such a read fails the test. The test reports the cycles
+       checked and the most data buffer beats sent past one memory beat. It
+       also fails with fewer than 1,000 cycles checked or fewer than 100 data
+       buffer beats sent past a ready memory beat.
+     - data buffer and memory port beats meeting on TXDAT, read data queue
+       full
 
 Coverage
 --------
