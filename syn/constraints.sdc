@@ -1,5 +1,5 @@
 # one clock, 360 MHz; ASAP7 libraries are in picoseconds
-set clk_period 2780
+set clk_period 2777
 set clk_port [get_ports clk_i]
 create_clock -name core_clock -period $clk_period $clk_port
 
@@ -12,14 +12,14 @@ set same_cycle_max [expr {0.25 * $clk_period}]
 set in_min 20
 set out_min -20
 
-# A unit laid out alone meets other units, not the fabric, at most of its ports, and some of its
-# ports are joined by logic inside it (a ready that depends on a valid, for example). Each such
-# port gets 30% of the period outside the unit, which leaves 40% for a path from an input to an
-# output and 70% for a path between a port and a flop.
+# A unit laid out alone meets other units, not the fabric, at most of its ports, and logic on
+# both sides of such a port must fit in one period. Every port of a unit therefore gets half the
+# period outside it, so a path from a flop through logic to a port and on through the peer's logic
+# to a flop never needs more than the period.
 # Its peers sit on the same clock tree, so its port delays are taken from the clock's arrival at
 # one of its own flops. A unit's receive buffers and other input flops then need no hold buffers
 # against a peer that launches at the clock's ideal edge.
-set unit_max [expr {0.3 * $clk_period}]
+set unit_max [expr {0.5 * $clk_period}]
 set whole_block [expr {[string match rhn_top_* [current_design]] || [current_design] eq "rhn_l2_top"}]
 if {$whole_block} {
   set port_max $registered_max
@@ -48,7 +48,8 @@ set_input_delay -max $port_max -clock core_clock {*}$port_clock $data_inputs
 set_input_delay -min $in_min -clock core_clock {*}$port_clock $data_inputs
 
 # AXI ready is used in the cycle it is seen, as the handshake requires. It reaches only the
-# pointers of the two-entry request queues and the sent flags, so it keeps a quarter period.
+# pointers of the AR and AW queues of four entries, the W queue of two beats and the sent flags,
+# so it keeps a quarter period.
 set axi_ready [rhn_ports {m_axi_awready_i m_axi_wready_i m_axi_arready_i}]
 if {[llength $axi_ready] > 0} {
   set_input_delay -max $same_cycle_max -clock core_clock {*}$port_clock $axi_ready
@@ -76,4 +77,13 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # reset from that synchronizer, so there the pin is timed like any other input.
 if {$whole_block} {
   set_false_path -from [get_ports rst_ni]
+}
+
+# A path that enters a unit and leaves it through logic alone (the victim take and allocation of
+# rhn_ingress, for example) joins the logic of two other units in one cycle, and no split of the
+# period between three units can be checked on one of them. Such paths are left out of the timing
+# of a unit laid out alone and are timed in the assembled block, which make gate synthesizes and
+# times.
+if {!$whole_block} {
+  set_false_path -from [all_inputs] -to [all_outputs]
 }
