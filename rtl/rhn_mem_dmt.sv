@@ -124,8 +124,17 @@ module rhn_mem_dmt
     return flit;
   endfunction
 
-  function automatic resp_err_e first_error(resp_err_e first, resp_err_e second);
-    return (first != RespErrOk) ? first : second;
+  // EXOK counts as OK on every subordinate input
+  function automatic logic is_error(resp_err_e resp_err);
+    return resp_err inside {RespErrDerr, RespErrNderr};
+  endfunction
+
+  function automatic resp_err_e input_error(resp_err_e resp_err);
+    return is_error(resp_err) ? resp_err : RespErrOk;
+  endfunction
+
+  function automatic resp_err_e line_error(resp_err_e first, resp_err_e second);
+    return is_error(first) ? first : input_error(second);
   endfunction
 
   // link state
@@ -513,12 +522,12 @@ module rhn_mem_dmt
       if (dat_take && dat_last) begin
         data_q <= '{
             entry: dat_entry,
-            resp_err: first_error(beat_err_q[entry_index(dat_entry)], dat.resp_err)
+            resp_err: line_error(beat_err_q[entry_index(dat_entry)], dat.resp_err)
         };
       end
       receipt_valid_q <= rsp_valid && receipt_ok;
       if (rsp_valid && receipt_ok) begin
-        receipt_q <= '{entry: rsp_entry, resp_err: rsp.resp_err};
+        receipt_q <= '{entry: rsp_entry, resp_err: input_error(rsp.resp_err)};
       end
       accept_valid_q <= issue_read;
       if (issue_read) begin
@@ -558,7 +567,7 @@ module rhn_mem_dmt
     if (rsp_valid) begin
       if (!receipt_ok && !comp_ok) begin
         rsp_error = 1'b1;
-      end else if (rsp.resp_err != RespErrOk) begin
+      end else if (is_error(rsp.resp_err)) begin
         rsp_error = 1'b1;
         rsp_error_code = comp_ok ? ErrMemWrite : ErrMemRead;
       end
@@ -571,7 +580,7 @@ module rhn_mem_dmt
     if (dat_valid && err_dat_free) begin
       if (!dat_ok) begin
         dat_error = 1'b1;
-      end else if (dat_take && (dat.resp_err != RespErrOk)) begin
+      end else if (dat_take && is_error(dat.resp_err)) begin
         dat_error = 1'b1;
         dat_error_code = ErrMemRead;
       end

@@ -176,10 +176,10 @@ Every event is a one-cycle pulse from a register, one cycle after its cause.
      - OK
    * - ``data_valid_o``
      - The second beat of a home read taken by ``rhn_dbuf``.
-     - First of the two beats that is not OK, else OK.
+     - DERR or NDERR of the first beat that has one, else OK.
    * - ``receipt_valid_o``
      - ReadReceipt of a DMT read.
-     - From the ReadReceipt.
+     - DERR or NDERR from the ReadReceipt, else OK.
    * - ``write_sent_valid_o``
      - The second beat of a write sent to SN TXDAT.
      - OK
@@ -200,16 +200,16 @@ Errors
    * - SN RXDAT flit for no issued home read, or a repeated beat
      - ``ErrUnexpectedDat``
      - sender, flit TxnID, TxnID bits 5:0
-   * - CompData beat or ReadReceipt with ``resp_err`` not OK
+   * - CompData beat or ReadReceipt with ``resp_err`` DERR or NDERR
      - ``ErrMemRead``
      - ``SubordinateNodeId``, read TxnID, entry
-   * - Comp with ``resp_err`` not OK
+   * - Comp with ``resp_err`` DERR or NDERR
      - ``ErrMemWrite``
      - ``SubordinateNodeId``, write TxnID, entry that issued the write
 
-Each receive channel has its own error register. When both hold an error, the
-response error is reported first and SN RXDAT waits one cycle. Unexpected
-flits also fail an assertion.
+EXOK is taken as OK on both receive channels. Each receive channel has its
+own error register. When both hold an error, the response error is reported
+first and SN RXDAT waits one cycle. Unexpected flits also fail an assertion.
 
 Link and idle
 -------------
