@@ -70,8 +70,11 @@ pnr: flow-check slice-only
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
-# whole block at the reduced sizes, synthesized, then checked at gate level
+# Whole block at the reduced sizes, synthesized, timed before placement and checked at gate level.
+# The timing covers the paths between units and through a unit, which a unit laid out alone leaves out.
 gate: flow-check slice-only
 	$(ORFS) WORK_HOME=$(PNR_WORK) RHN_NUM_ENTRIES=$(PNR_NUM_ENTRIES) RHN_NUM_SETS=$(PNR_NUM_SETS) synth
+	$(ORFS) WORK_HOME=$(PNR_WORK) RHN_NUM_ENTRIES=$(PNR_NUM_ENTRIES) RHN_NUM_SETS=$(PNR_NUM_SETS) \
+	  RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_timing run
 	@$(MAKE) --no-print-directory -f dv/gate/gate.mk VARIANT=$(VARIANT) BUILD=$(abspath $(BUILD))/gate_$(VARIANT) \
 	  PNR_WORK=$(PNR_WORK) NUM_ENTRIES=$(PNR_NUM_ENTRIES) NUM_SETS=$(PNR_NUM_SETS) JOBS=$(JOBS) run
