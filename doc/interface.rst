@@ -2604,8 +2604,9 @@ named.
      - 0, RID, RID[5:0]
    * - Memory read error on a home read on dmt (SN CompData with RespErr DERR
        or NDERR)
-     - The requester's data carries RespErr = DERR. Dirty snoop data of the
-       transaction still reaches memory.
+     - Both beats of the requester's data carry RespErr = DERR, also when
+       only one SN beat had the error. Dirty snoop data of the transaction
+       still reaches memory.
      - ``ErrMemRead`` (9)
      - memory, read TxnID, entry
    * - Memory read error on a home read on axi (RRESP SLVERR or DECERR),
