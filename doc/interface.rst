@@ -2588,14 +2588,16 @@ named.
        names no outstanding memory access
      - Dropped. The entry goes on as if it had not arrived.
      - ``ErrUnexpectedRsp`` (7)
-     - sender, flit TxnID, entry
+     - sender, flit TxnID, entry. For an SN RXRSP flit the entry logged is
+       TxnID[5:0].
    * - RXDAT flit for a live entry that does not expect it (write data
        without CompDBIDResp, snoop data without a snoop, a third beat), or an
        SN RXDAT flit for no outstanding home read
      - Dropped. The entry goes on as if it had not arrived. The line data
        that entry later sends or writes is undefined.
      - ``ErrUnexpectedDat`` (8)
-     - sender, flit TxnID, entry
+     - sender, flit TxnID, entry. For an SN RXDAT flit the entry logged is
+       TxnID[5:0].
    * - AXI R beat whose RID is 64 or above or names a read slot that is free
        or whose read has not had its AR handshake
      - Dropped. It breaks the AXI protocol, and an assertion of the RTL
