@@ -1114,7 +1114,8 @@ Subordinate flits
      - See the subordinate opcodes below.
    * - ``resp_err``
      - 1:0
-     - On Comp, OK or a write error (DERR or NDERR).
+     - On Comp, OK or a write error (DERR or NDERR). On ReadReceipt, OK or
+       a read error of the DMT read (DERR or NDERR).
 
 ``sn_dat_flit_t``, 315 bits, on SN TXDAT and SN RXDAT. One flit carries one
 beat.
@@ -2622,10 +2623,10 @@ named.
    * - Memory read error on a DMT read
      - The subordinate sends DERR to the requester directly. The home sees
        no data. It logs the error only if the subordinate's ReadReceipt
-       carries RespErr other than OK.
+       carries RespErr DERR or NDERR.
      - ``ErrMemRead`` (9)
      - memory, read TxnID, entry
-   * - Memory write error (SN Comp with RespErr other than OK, AXI BRESP
+   * - Memory write error (SN Comp with RespErr DERR or NDERR, AXI BRESP
        SLVERR or DECERR)
      - None to the requester, whose completion does not wait for memory.
      - ``ErrMemWrite`` (10)
