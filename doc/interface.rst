@@ -2424,10 +2424,10 @@ Quiesce and idle
 ----------------
 
 While ``RHN_QUIESCE`` is set, every request with ``allow_retry`` = 1 is
-retried, erroneous ones included, and no PCrdGrant is sent. A resend that holds
-a reservation is still accepted. Transactions already accepted, victim BIs and
-a walk in progress continue. When ``RHN_QUIESCE`` clears, grants resume in FIFO
-order.
+retried, erroneous ones included except protocol errors (see Error table), and
+no PCrdGrant is sent. A resend that holds a reservation is still accepted.
+Transactions already accepted, victim BIs and a walk in progress continue.
+When ``RHN_QUIESCE`` clears, grants resume in FIFO order.
 
 The slice reports idle in ``RHN_STATUS`` when all of the following hold:
 
@@ -2446,9 +2446,9 @@ at most ``NumEntries`` + 32 cycles after the last flit of the last transaction
 crosses a port of the slice. Software polls IDLE.
 
 Requesters that are owed credits do not prevent idle, because they hold no
-state in the slice until they are granted. A request that arrives while idle
-is reported is retried under quiesce, and idle drops while its RetryAck waits
-to be sent. When idle is reported under quiesce, no memory access of the slice
+state in the slice until they are granted. When a request that arrives while
+idle is reported is retried, idle drops while its RetryAck waits to be sent.
+When idle is reported under quiesce, no memory access of the slice
 is outstanding and the slice can be reset without losing a write.
 
 
@@ -2542,6 +2542,8 @@ this Comp instead of CompDBIDResp, and its requester sends no data. Whether the
 entry waits for CompAck is given under CompAck.
 
 When a request has several errors, the first in the table below is reported.
+A request with a protocol error is handled as the last row says even when an
+earlier row gives its code.
 
 Error table
 ~~~~~~~~~~~
