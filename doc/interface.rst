@@ -2415,8 +2415,10 @@ accepted after that write are served normally.
 Clearing a bit of ``RHN_SF_WAY_DISABLE`` returns the way to victim choice for
 requests accepted after the write, without a walk. If the way is enabled again
 before the walk that handles it has started reading sets, its bit of
-``RHN_SF_WAY_STATUS`` clears at once and the walk leaves the way out. A walk
-that is already reading sets keeps the masks it started with, so it may still
+``RHN_SF_WAY_STATUS`` clears at once and the walk leaves the way out. When
+the re-enabled ways leave a walk with no cluster and no way to handle, the
+walk does not run and ``RHN_IRQ_STATUS``.RECONF_DONE does not set. A walk that
+is already reading sets keeps the masks it started with, so it may still
 back-invalidate lines of a way that has just been enabled again.
 
 
