@@ -710,7 +710,8 @@ RespSepData.
 
 CompAck leaves only after the fill pass has written the line's tag and state.
 Because the home sends no snoop for the line before it has the CompAck, a
-snoop never overtakes the data that completes a read.
+snoop never overtakes the data that completes a read. The response to the
+request on the cluster port and CompAck on TXRSP may leave in either order.
 
 
 Line states
@@ -923,7 +924,7 @@ completion (``L2ErrCompState``).
 
 When the completion is whole, the MSHR requests a fill pass. The fill pass
 writes the tag and state, writes the line (with the Store merged), answers the
-request and then releases CompAck. The next request of the line is performed
+request and releases CompAck. The next request of the line is performed
 after it. A fill of MakeReadUnique after Comp writes the Store over the line
 kept in the array, which the set interlock protects, so a partial Store takes
 a read, a merge and a write.
