@@ -683,12 +683,13 @@ home specification. The fields it reads are these, and every other field,
    * - CompDBIDResp
      - ``src_id`` (CopyBackWrData target), ``txn_id``, ``opcode``, ``dbid``
    * - RetryAck
-     - ``txn_id``, ``opcode``, ``p_crd_type``
+     - ``src_id`` (error log), ``txn_id``, ``opcode``, ``p_crd_type``
    * - PCrdGrant
      - ``src_id``, ``opcode``
    * - CompData, DataSepResp
-     - ``txn_id``, ``home_nid`` (CompAck target of CompData), ``opcode``,
-       ``resp_err``, ``resp``, ``dbid``, ``data_id``, ``data``
+     - ``src_id`` (error log), ``txn_id``, ``home_nid`` (CompAck target of
+       CompData), ``opcode``, ``resp_err``, ``resp``, ``dbid``, ``data_id``,
+       ``data``
    * - Snoops
      - ``src_id``, ``txn_id``, ``fwd_nid``, ``fwd_txn_id``, ``opcode``,
        ``addr``
@@ -1303,6 +1304,10 @@ Error table
      - See Snoops.
      - ``L2ErrSnoopOpcode`` (9)
      - sender, snoop TxnID, 0, line
+
+In the last column, sender is the ``src_id`` of the flit that shows the
+error. For a completion in parts it is the first part that shows the error,
+and RespSepData when both parts show it in the same cycle.
 
 An MSHR expects a completion part only while its request is sent and not
 refused, and expects each part once. RespSepData and DataSepResp do not
