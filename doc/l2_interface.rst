@@ -1272,7 +1272,7 @@ Error table
      - Handled as an error completion.
      - ``L2ErrCompState`` (3)
      - sender, TxnID, ID answered, line
-   * - WriteBackFull or Evict answered by Comp with RespErr other than OK
+   * - WriteBackFull or Evict answered by Comp with RespErr DERR or NDERR
      - See Error completions.
      - ``L2ErrCopyBack`` (4)
      - sender, TxnID, 0, line
