@@ -1324,8 +1324,12 @@ the first error after it was last cleared and keeps them until firmware
 clears it. A later error, or a second error in the same cycle, sets the
 overflow bit and leaves the record unchanged. Of errors reported in one
 cycle, the one from the link layer is recorded first, then in turn those of
-the MSHRs, the buffer, the pipeline and the request table. Each flit is
-checked on its own, so an unexpected two-beat message sets the overflow bit.
+the MSHRs, the buffer, the pipeline and the request table. This order applies
+to errors reported in one cycle, and the number of cycles from a flit to the
+report of its error is not specified for any unit. Errors of different units
+whose flits arrive within two cycles of each other may therefore be recorded
+in either order, with the overflow bit set. Each flit is checked on its own,
+so an unexpected two-beat message sets the overflow bit.
 An error that arrives in the cycle of a clear is recorded as the first after
 it. The testbench injects every error above in directed tests, checks the
 response and the log, and treats any error it did not inject as a failure.
