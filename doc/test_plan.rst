@@ -45,10 +45,15 @@ for every channel and behavioural models of everything outside the slice.
        and carries forwarded CompData and DMT data straight to the requester
        after a random delay.
    * - Subordinate
-     - Memory with a latency of 120 ± 40 cycles. A read is fixed in order
-       when its ReadReceipt is sent. Writes take effect at their Comp, which
-       comes after a random delay, so writes to different lines complete out
-       of order. Read and write errors can be injected.
+     - Memory with a latency of 120 ± 40 cycles, drawn for each read. The
+       ReadReceipt of a DMT read is on SN RXRSP *d* + 1 cycles after its
+       request is on SN TXREQ, or later if it waits for a credit, where *d*
+       is drawn uniformly from 2 to half of that read's latency. In the
+       throughput load *d* is therefore 2 to 80 cycles, about 31 on average.
+       A read is fixed in order when its ReadReceipt is sent. Writes take
+       effect at their Comp, which comes after a random delay, so writes to
+       different lines complete out of order. Read and write errors can be
+       injected.
    * - AXI4 memory (axi)
      - Memory with read and write latencies of 120 ± 40 cycles and random
        backpressure on AW, W, AR, R and B, except in the latency, throughput,
