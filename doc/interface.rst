@@ -1510,7 +1510,8 @@ Retry
 ~~~~~
 
 A requester's class is cluster (``src_id`` 0 to 15) or I/O (16 to 19). A
-request with ``allow_retry`` = 1 is accepted when all of the following hold:
+request with ``allow_retry`` = 1 and no protocol error (see Error table) is
+accepted when all of the following hold:
 
 - ``RHN_QUIESCE`` is clear.
 - No requester of its class is waiting in the class FIFO.
