@@ -1114,7 +1114,8 @@ Subordinate flits
      - See the subordinate opcodes below.
    * - ``resp_err``
      - 1:0
-     - On Comp, OK or a write error (DERR or NDERR).
+     - On Comp, OK or a write error (DERR or NDERR). On ReadReceipt, OK or
+       a read error of the DMT read (DERR or NDERR).
 
 ``sn_dat_flit_t``, 315 bits, on SN TXDAT and SN RXDAT. One flit carries one
 beat.
@@ -1509,7 +1510,8 @@ Retry
 ~~~~~
 
 A requester's class is cluster (``src_id`` 0 to 15) or I/O (16 to 19). A
-request with ``allow_retry`` = 1 is accepted when all of the following hold:
+request with ``allow_retry`` = 1 and no protocol error (see Error table) is
+accepted when all of the following hold:
 
 - ``RHN_QUIESCE`` is clear.
 - No requester of its class is waiting in the class FIFO.
@@ -2414,8 +2416,10 @@ accepted after that write are served normally.
 Clearing a bit of ``RHN_SF_WAY_DISABLE`` returns the way to victim choice for
 requests accepted after the write, without a walk. If the way is enabled again
 before the walk that handles it has started reading sets, its bit of
-``RHN_SF_WAY_STATUS`` clears at once and the walk leaves the way out. A walk
-that is already reading sets keeps the masks it started with, so it may still
+``RHN_SF_WAY_STATUS`` clears at once and the walk leaves the way out. When
+the re-enabled ways leave a walk with no cluster and no way to handle, the
+walk does not run and ``RHN_IRQ_STATUS``.RECONF_DONE does not set. A walk that
+is already reading sets keeps the masks it started with, so it may still
 back-invalidate lines of a way that has just been enabled again.
 
 
@@ -2423,10 +2427,10 @@ Quiesce and idle
 ----------------
 
 While ``RHN_QUIESCE`` is set, every request with ``allow_retry`` = 1 is
-retried, erroneous ones included, and no PCrdGrant is sent. A resend that holds
-a reservation is still accepted. Transactions already accepted, victim BIs and
-a walk in progress continue. When ``RHN_QUIESCE`` clears, grants resume in FIFO
-order.
+retried, erroneous ones included except protocol errors (see Error table), and
+no PCrdGrant is sent. A resend that holds a reservation is still accepted.
+Transactions already accepted, victim BIs and a walk in progress continue.
+When ``RHN_QUIESCE`` clears, grants resume in FIFO order.
 
 The slice reports idle in ``RHN_STATUS`` when all of the following hold:
 
@@ -2445,9 +2449,9 @@ at most ``NumEntries`` + 32 cycles after the last flit of the last transaction
 crosses a port of the slice. Software polls IDLE.
 
 Requesters that are owed credits do not prevent idle, because they hold no
-state in the slice until they are granted. A request that arrives while idle
-is reported is retried under quiesce, and idle drops while its RetryAck waits
-to be sent. When idle is reported under quiesce, no memory access of the slice
+state in the slice until they are granted. When a request that arrives while
+idle is reported is retried, idle drops while its RetryAck waits to be sent.
+When idle is reported under quiesce, no memory access of the slice
 is outstanding and the slice can be reset without losing a write.
 
 
@@ -2541,6 +2545,8 @@ this Comp instead of CompDBIDResp, and its requester sends no data. Whether the
 entry waits for CompAck is given under CompAck.
 
 When a request has several errors, the first in the table below is reported.
+A request with a protocol error is handled as the last row says even when an
+earlier row gives its code.
 
 Error table
 ~~~~~~~~~~~
@@ -2588,14 +2594,16 @@ named.
        names no outstanding memory access
      - Dropped. The entry goes on as if it had not arrived.
      - ``ErrUnexpectedRsp`` (7)
-     - sender, flit TxnID, entry
+     - sender, flit TxnID, entry. For an SN RXRSP flit the entry logged is
+       TxnID[5:0].
    * - RXDAT flit for a live entry that does not expect it (write data
        without CompDBIDResp, snoop data without a snoop, a third beat), or an
        SN RXDAT flit for no outstanding home read
      - Dropped. The entry goes on as if it had not arrived. The line data
        that entry later sends or writes is undefined.
      - ``ErrUnexpectedDat`` (8)
-     - sender, flit TxnID, entry
+     - sender, flit TxnID, entry. For an SN RXDAT flit the entry logged is
+       TxnID[5:0].
    * - AXI R beat whose RID is 64 or above or names a read slot that is free
        or whose read has not had its AR handshake
      - Dropped. It breaks the AXI protocol, and an assertion of the RTL
@@ -2604,8 +2612,9 @@ named.
      - 0, RID, RID[5:0]
    * - Memory read error on a home read on dmt (SN CompData with RespErr DERR
        or NDERR)
-     - The requester's data carries RespErr = DERR. Dirty snoop data of the
-       transaction still reaches memory.
+     - Both beats of the requester's data carry RespErr = DERR, also when
+       only one SN beat had the error. Dirty snoop data of the transaction
+       still reaches memory.
      - ``ErrMemRead`` (9)
      - memory, read TxnID, entry
    * - Memory read error on a home read on axi (RRESP SLVERR or DECERR),
@@ -2619,10 +2628,10 @@ named.
    * - Memory read error on a DMT read
      - The subordinate sends DERR to the requester directly. The home sees
        no data. It logs the error only if the subordinate's ReadReceipt
-       carries RespErr other than OK.
+       carries RespErr DERR or NDERR.
      - ``ErrMemRead`` (9)
      - memory, read TxnID, entry
-   * - Memory write error (SN Comp with RespErr other than OK, AXI BRESP
+   * - Memory write error (SN Comp with RespErr DERR or NDERR, AXI BRESP
        SLVERR or DECERR)
      - None to the requester, whose completion does not wait for memory.
      - ``ErrMemWrite`` (10)

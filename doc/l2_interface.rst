@@ -683,12 +683,13 @@ home specification. The fields it reads are these, and every other field,
    * - CompDBIDResp
      - ``src_id`` (CopyBackWrData target), ``txn_id``, ``opcode``, ``dbid``
    * - RetryAck
-     - ``txn_id``, ``opcode``, ``p_crd_type``
+     - ``src_id`` (error log), ``txn_id``, ``opcode``, ``p_crd_type``
    * - PCrdGrant
      - ``src_id``, ``opcode``
    * - CompData, DataSepResp
-     - ``txn_id``, ``home_nid`` (CompAck target of CompData), ``opcode``,
-       ``resp_err``, ``resp``, ``dbid``, ``data_id``, ``data``
+     - ``src_id`` (error log), ``txn_id``, ``home_nid`` (CompAck target of
+       CompData), ``opcode``, ``resp_err``, ``resp``, ``dbid``, ``data_id``,
+       ``data``
    * - Snoops
      - ``src_id``, ``txn_id``, ``fwd_nid``, ``fwd_txn_id``, ``opcode``,
        ``addr``
@@ -710,7 +711,8 @@ RespSepData.
 
 CompAck leaves only after the fill pass has written the line's tag and state.
 Because the home sends no snoop for the line before it has the CompAck, a
-snoop never overtakes the data that completes a read.
+snoop never overtakes the data that completes a read. The response to the
+request on the cluster port and CompAck on TXRSP may leave in either order.
 
 
 Line states
@@ -923,7 +925,7 @@ completion (``L2ErrCompState``).
 
 When the completion is whole, the MSHR requests a fill pass. The fill pass
 writes the tag and state, writes the line (with the Store merged), answers the
-request and then releases CompAck. The next request of the line is performed
+request and releases CompAck. The next request of the line is performed
 after it. A fill of MakeReadUnique after Comp writes the Store over the line
 kept in the array, which the set interlock protects, so a partial Store takes
 a read, a merge and a write.
@@ -1270,7 +1272,7 @@ Error table
      - Handled as an error completion.
      - ``L2ErrCompState`` (3)
      - sender, TxnID, ID answered, line
-   * - WriteBackFull or Evict answered by Comp with RespErr other than OK
+   * - WriteBackFull or Evict answered by Comp with RespErr DERR or NDERR
      - See Error completions.
      - ``L2ErrCopyBack`` (4)
      - sender, TxnID, 0, line
@@ -1303,6 +1305,10 @@ Error table
      - ``L2ErrSnoopOpcode`` (9)
      - sender, snoop TxnID, 0, line
 
+In the last column, sender is the ``src_id`` of the flit that shows the
+error. For a completion in parts it is the first part that shows the error,
+and RespSepData when both parts show it in the same cycle.
+
 An MSHR expects a completion part only while its request is sent and not
 refused, and expects each part once. RespSepData and DataSepResp do not
 combine with CompData or Comp. An MSHR of CleanShared or CleanInvalid expects
@@ -1318,8 +1324,12 @@ the first error after it was last cleared and keeps them until firmware
 clears it. A later error, or a second error in the same cycle, sets the
 overflow bit and leaves the record unchanged. Of errors reported in one
 cycle, the one from the link layer is recorded first, then in turn those of
-the MSHRs, the buffer, the pipeline and the request table. Each flit is
-checked on its own, so an unexpected two-beat message sets the overflow bit.
+the MSHRs, the buffer, the pipeline and the request table. This order applies
+to errors reported in one cycle, and the number of cycles from a flit to the
+report of its error is not specified for any unit. Errors of different units
+whose flits arrive within two cycles of each other may therefore be recorded
+in either order, with the overflow bit set. Each flit is checked on its own,
+so an unexpected two-beat message sets the overflow bit.
 An error that arrives in the cycle of a clear is recorded as the first after
 it. The testbench injects every error above in directed tests, checks the
 response and the log, and treats any error it did not inject as a failure.
