@@ -2610,6 +2610,11 @@ named.
        flags it.
      - ``ErrUnexpectedDat`` (8)
      - 0, RID, RID[5:0]
+   * - AXI B response whose BID is ``WriteSlots`` or above or names a write
+       slot with no write outstanding or with W beats still to send
+     - Dropped. It breaks the AXI protocol.
+     - ``ErrUnexpectedRsp`` (7)
+     - 0, 128 + BID, BID[5:0]
    * - Memory read error on a home read on dmt (SN CompData with RespErr DERR
        or NDERR)
      - Both beats of the requester's data carry RespErr = DERR, also when
