@@ -3,11 +3,12 @@
 module rhn_mem_order
   import rhn_pkg::*;
 #(
-    parameter  int unsigned NumEntries = 64,
-    parameter  int unsigned WriteSlots = 32,
-    localparam int unsigned TableSize  = NumEntries + WriteSlots,
+    parameter int unsigned NumEntries = 64,
+    parameter int unsigned WriteSlots = 32,
+    parameter int unsigned ReleasePorts = 1,
+    localparam int unsigned TableSize = NumEntries + WriteSlots,
     localparam int unsigned IndexWidth = $clog2(TableSize),
-    localparam int unsigned SlotWidth  = (WriteSlots > 1) ? $clog2(WriteSlots) : 1
+    localparam int unsigned SlotWidth = (WriteSlots > 1) ? $clog2(WriteSlots) : 1
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset synchronously
@@ -29,8 +30,8 @@ module rhn_mem_order
     output logic pick_valid_o,
     output logic [IndexWidth-1:0] pick_o,
     output line_t pick_line_o,
-    input logic release_valid_i,
-    input logic [IndexWidth-1:0] release_i,
+    input logic [ReleasePorts-1:0] release_valid_i,
+    input logic [ReleasePorts-1:0][IndexWidth-1:0] release_i,
     output logic [TableSize-1:0] busy_o,
     output logic [TableSize-1:0] outstanding_o,
     output logic idle_o
@@ -128,8 +129,10 @@ module rhn_mem_order
     if (pick_leaves) begin
       leaving[pick_q] = 1'b1;
     end
-    if (release_valid_i) begin
-      leaving[release_i] = 1'b1;
+    for (int unsigned port = 0; port < ReleasePorts; port++) begin
+      if (release_valid_i[port]) begin
+        leaving[release_i[port]] = 1'b1;
+      end
     end
   end
 
@@ -199,13 +202,15 @@ module rhn_mem_order
       end
     end
 
-    // receipt or completion
-    if (release_valid_i) begin
-      phase_d[release_i] = PhaseFree;
-      tail_d[release_i] = 1'b0;
-      succ_valid_d[release_i] = 1'b0;
-      if (succ_valid_q[release_i]) begin
-        line_wait_d[succ_q[release_i]] = 1'b0;
+    // receipts and completions
+    for (int unsigned port = 0; port < ReleasePorts; port++) begin
+      if (release_valid_i[port]) begin
+        phase_d[release_i[port]] = PhaseFree;
+        tail_d[release_i[port]] = 1'b0;
+        succ_valid_d[release_i[port]] = 1'b0;
+        if (succ_valid_q[release_i[port]]) begin
+          line_wait_d[succ_q[release_i[port]]] = 1'b0;
+        end
       end
     end
 
@@ -329,8 +334,6 @@ module rhn_mem_order
       (new_valid_i && new_ordered_i && !new_write_i) |-> 32'(new_requester_i) < NumRequesters)
   `RHN_ASSERT(OneTailPerLine, new_valid_i |-> $onehot0(cam_hit))
   `RHN_ASSERT(NewIndexFree, new_store |-> phase_q[new_index] == PhaseFree)
-  `RHN_ASSERT(ReleaseOutstanding, release_valid_i |-> phase_q[release_i] == PhaseIssued)
-  `RHN_ASSERT(ReleaseNotPick, (release_valid_i && pick_valid_q) |-> release_i != pick_q)
   `RHN_ASSERT(PickHeld, pick_valid_q |-> phase_q[pick_q] == PhasePicked)
   `RHN_ASSERT(PickStable, (pick_valid_q && !issue_ready_i) |=> pick_valid_q && $stable(pick_q))
 
@@ -344,6 +347,23 @@ module rhn_mem_order
     `RHN_ASSERT(SuccessorOnlyBusy, (succ_valid_q[i] || tail_q[i]) |-> busy[i])
   end
 
+  // Two releases in one cycle never meet on a line, because only the head of a line is issued and a
+  // line has one head.
+  for (genvar port = 0; port < ReleasePorts; port++) begin : gen_release_check
+    `RHN_ASSERT(ReleaseOutstanding,
+                release_valid_i[port] |-> phase_q[release_i[port]] == PhaseIssued)
+    `RHN_ASSERT(ReleaseNotPick,
+                (release_valid_i[port] && pick_valid_q) |-> release_i[port] != pick_q)
+    for (genvar other = port + 1; other < ReleasePorts; other++) begin : gen_pair
+      `RHN_ASSERT(
+          ReleasesDistinct,
+          (release_valid_i[port] && release_valid_i[other]) |-> release_i[port] != release_i[other])
+      `RHN_ASSERT(ReleasesOnTwoLines,
+                  (release_valid_i[port] && release_valid_i[other])
+                  |-> line_q[release_i[port]] != line_q[release_i[other]])
+    end
+  end
+
   for (genvar requester = 0; requester < NumRequesters; requester++) begin : gen_order_check
     `RHN_ASSERT(OrderTailUnissued,
                 order_tail_valid_q[requester]
@@ -354,5 +374,15 @@ module rhn_mem_order
   `RHN_COVER(OrderHold, new_valid_i && order_hold)
   `RHN_COVER(LinkToLeavingTail, new_valid_i && |(cam_hit & leaving))
   `RHN_COVER(ChainOfTwoWaiters, new_valid_i && line_hold && |(link & line_wait_q))
+
+  if (ReleasePorts > 1) begin : gen_release_cover
+    `RHN_COVER(TwoReleases, release_valid_i[0] && release_valid_i[1])
+    `RHN_COVER(TwoReleasesWake,
+               release_valid_i[0] && release_valid_i[1]
+               && (succ_valid_q[release_i[0]] || succ_valid_q[release_i[1]]))
+    `RHN_COVER(TwoReleasesBesideLink,
+               release_valid_i[0] && release_valid_i[1] && new_valid_i
+               && (line_hold || |(cam_hit & leaving)))
+  end
 
 endmodule
