@@ -141,10 +141,6 @@ module rhn_mem_axi
     return resp inside {AxiSlvErr, AxiDecErr};
   endfunction
 
-  function automatic resp_err_e first_error(resp_err_e first, resp_err_e second);
-    return (first != RespErrOk) ? first : second;
-  endfunction
-
   // ready outputs stay low until the first cycle after reset
   logic ports_up_q;
 
