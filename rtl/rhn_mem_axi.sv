@@ -88,6 +88,9 @@ module rhn_mem_axi
   localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
   localparam int unsigned FetchDepth = 4;
   localparam int unsigned WriteTxnBase = 128;
+  localparam int unsigned ReleasePorts = 2;
+  localparam int unsigned ReleaseWrite = 0;
+  localparam int unsigned ReleaseRead = 1;
   localparam beat_id_t LastBeat = beat_id_t'(BeatsPerLine - 1);
 
   // every burst is one line of two 32-byte beats
@@ -194,15 +197,16 @@ module rhn_mem_axi
   logic pick_valid;
   index_t pick_index;
   line_t pick_line;
-  logic release_valid;
-  index_t release_index;
+  logic [ReleasePorts-1:0] release_valid;
+  index_t [ReleasePorts-1:0] release_index;
   logic [TableSize-1:0] table_busy;
   logic [TableSize-1:0] table_outstanding;
   logic order_idle;
 
   rhn_mem_order #(
-      .NumEntries(ReadSlots),
-      .WriteSlots(WriteSlots)
+      .NumEntries  (ReadSlots),
+      .WriteSlots  (WriteSlots),
+      .ReleasePorts(ReleasePorts)
   ) u_order (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -505,17 +509,16 @@ module rhn_mem_axi
   assign r_to_requester = r_record.ret.to_requester;
 
   // head beat shown to TXDAT or the data buffer
-  // A beat, once shown, stays shown until it is taken. Only the first showing waits for the error
-  // register and, on a last beat, for the deferred release register, which cannot fill meanwhile.
+  // A beat with SLVERR or DECERR is logged when it is first shown, so its first showing waits while
+  // both error registers are full. Any other beat is shown in the cycle it heads the queue, and every
+  // beat stays shown until it is taken.
   logic showing_q;
-  logic release_held_q;
-  read_slot_t release_held_slot_q;
   logic show_room;
   logic show;
   logic show_start;
   logic r_take;
 
-  assign show_room = err_dat_free && !(r_last && release_held_q);
+  assign show_room = !r_err || err_dat_free;
   assign show = r_valid && r_ok && (showing_q || show_room);
   assign show_start = show && !showing_q;
 
@@ -568,43 +571,17 @@ module rhn_mem_axi
     end
   end
 
-  // releases of the ordering table
-  // A B response takes the release port first. A read that loses it waits in a register for the
-  // next free cycle, and its slot stays busy until then.
+  // releases of the ordering table, one port each for writes and reads
   logic r_release;
   logic b_release;
 
   assign r_release = r_take && r_last;
   assign b_release = b_valid_q && b_ok;
 
-  always_comb begin
-    release_valid = 1'b0;
-    release_index = '0;
-    if (b_release) begin
-      release_valid = 1'b1;
-      release_index = index_t'(ReadSlots + 32'(b_slot));
-    end else if (release_held_q) begin
-      release_valid = 1'b1;
-      release_index = index_t'(release_held_slot_q);
-    end else if (r_release) begin
-      release_valid = 1'b1;
-      release_index = index_t'(r_slot);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_held_q <= 1'b0;
-      release_held_slot_q <= '0;
-    end else begin
-      if (r_release && (b_release || release_held_q)) begin
-        release_held_q <= 1'b1;
-        release_held_slot_q <= r_slot;
-      end else if (!b_release) begin
-        release_held_q <= 1'b0;
-      end
-    end
-  end
+  assign release_valid[ReleaseWrite] = b_release;
+  assign release_index[ReleaseWrite] = index_t'(ReadSlots + 32'(b_slot));
+  assign release_valid[ReleaseRead] = r_release;
+  assign release_index[ReleaseRead] = index_t'(r_slot);
 
   // events
   logic data_valid_q;
@@ -731,7 +708,7 @@ module rhn_mem_axi
   assign err_valid_o = err_rsp_valid_q || err_dat_valid_q;
   assign err_o = err_rsp_valid_q ? err_rsp_q : err_dat_q;
 
-  assign idle_o = order_idle && (ar_done_q == '0) && !release_held_q && wdata_idle
+  assign idle_o = order_idle && (ar_done_q == '0) && wdata_idle
                   && !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o && !r_valid
                   && !b_valid_q && !data_valid_q && !accept_valid_q && !sent_valid_q
                   && !write_sent_valid_q && !err_valid_o;
@@ -803,8 +780,10 @@ module rhn_mem_axi
   // read data queue and its outputs
   `RHN_ASSERT(ShownUntilTaken, (show && !r_take) |=> show)
   `RHN_ASSERT(OneReadOutput, !(txdat_valid_o && dbuf_valid_o))
-  `RHN_ASSERT(ReleaseHeldOnce, !(r_release && release_held_q))
-  `RHN_ASSERT(ReleaseOutstanding, release_valid |-> table_outstanding[release_index])
+  `RHN_ASSERT(WriteReleaseOutstanding, b_release |-> table_outstanding[release_index[ReleaseWrite]])
+  `RHN_ASSERT(ReadReleaseOutstanding, r_release |-> table_outstanding[release_index[ReleaseRead]])
+  `RHN_ASSERT(HeadShownAtOnce, (r_valid && r_ok && !r_err) |-> show)
+  `RHN_ASSERT(ErrorHeadWaitsForRegister, (r_valid && r_ok && !show) |-> (r_err && !err_dat_free))
   `RHN_ASSERT(ReadyOnlyWithRoom, m_axi_rready_o |-> r_push_ready)
   `RHN_ASSERT(OrderedFromRequester,
               (read_valid_i && read_i.ordered) |-> 32'(read_i.return_nid) < NumRequesters)
@@ -836,11 +815,12 @@ module rhn_mem_axi
   `RHN_COVER(ReadIssuedNextCycle, take_read && new_issue)
   `RHN_COVER(WriteSlotsFull, write_valid_i && !slot_valid)
   `RHN_COVER(ReadBeatsInterleaved, r_take && !r_last && (first_seen_q != '0))
-  `RHN_COVER(BOutOfOrder, release_valid && $countones(table_outstanding[TableSize-1:ReadSlots]) > 1)
+  `RHN_COVER(BOutOfOrder, b_release && $countones(table_outstanding[TableSize-1:ReadSlots]) > 1)
   `RHN_COVER(ReadSlotsFull, read_valid_i && !read_slot_valid)
   `RHN_COVER(ReturnQueueFull, m_axi_rvalid_i && !r_push_ready)
   `RHN_COVER(TxdatStalled, txdat_valid_o && !txdat_ready_i)
-  `RHN_COVER(ReleaseDeferred, r_release && b_release)
+  `RHN_COVER(ReadAndWriteReleased, r_release && b_release)
+  `RHN_COVER(ErrorHeadWaits, r_valid && r_ok && !show)
   `RHN_COVER(ReturnedReadError, txdat_valid_o && txdat_ready_i && r_beat_err)
   `RHN_COVER(MergedReadBeat, dbuf_valid_o && dbuf_ready_i)
 
