@@ -64,6 +64,16 @@ to, and the new access heads its line. Accesses to one line therefore reach
 memory in acceptance order, and an access never overtakes an unacknowledged
 write or an unreceipted DMT read to its line.
 
+Issued accesses leave through ``ReleasePorts`` release ports, one in
+``rhn_mem_dmt`` and two in ``rhn_mem_axi``. Each port frees its position and
+wakes its successor in the cycle it is used, and every port can be used in
+the same cycle. Only the head of a line is ever issued, so two releases in
+one cycle are always on different lines and wake different successors. The
+leaving positions of all ports are decoded beside the tail compare, not after
+it, so the link of a new access does not lengthen with the number of ports.
+Assertions check that a released position is issued, is not the picked one,
+and differs in position and line from the other port's release.
+
 Ordered reads (``read_i.ordered``) are chained the same way per requester,
 named by ``read_i.return_nid``, which must be a requester (0 to 19) on every
 ordered read, including home reads. An ordered read waits until the previous

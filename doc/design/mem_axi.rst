@@ -89,10 +89,15 @@ is high while the queue has room. The head beat is looked up in the record of
 its read slot and shown either on ``txdat_valid_o``, as a TXDAT flit built
 from the record, or on ``dbuf_valid_o``, as beat 0 or 1 of the issuing
 entry's ``rhn_dbuf`` slot. The first beat of an ID is beat 0 and the second
-beat 1, and beats of different IDs may interleave. A beat, once shown, stays
-shown until it is taken, so ``rhn_ingress_txdat`` and ``rhn_dbuf`` see a
-stable handshake. Only its first showing waits for the data error register
-and, on a last beat, for the held release below.
+beat 1, and beats of different IDs may interleave. A beat is shown in the
+cycle it heads the queue, which is the cycle after its R handshake when the
+queue is empty. It stays shown until it is taken, so ``rhn_ingress_txdat``
+and ``rhn_dbuf`` see a stable handshake.
+
+A beat with SLVERR or DECERR is the one exception, because it is logged when
+it is first shown. It waits for the error registers as given under Errors.
+The assertion ``HeadShownAtOnce`` checks that every other beat is shown in
+the cycle it heads the queue.
 
 .. list-table:: TXDAT flit from the memory port
    :header-rows: 1
@@ -115,10 +120,9 @@ and, on a last beat, for the held release below.
      - All ones, zero.
 
 When the second beat is taken, the slot's AR flag clears and the read leaves
-the ordering table through its release port, which frees the slot. A B
-response that is released in the same cycle takes the port first, and the
-read waits one cycle in a held-release register. A last beat is not shown
-while that register is full, so it never holds two reads.
+the ordering table in the same cycle, which frees the slot for a job in the
+next cycle. The ordering table has two release ports here, one for B
+responses and one for reads, so a read and a write can leave in one cycle.
 
 B responses are registered at the port and taken every cycle. A B response
 frees its write slot and takes the write out of the table. A B response that
@@ -180,8 +184,11 @@ Errors
 
 Unexpected beats and responses are dropped, and an unexpected R beat also
 fails the assertion ``RBeatForOutstandingRead``. Each response channel has its
-own error register. When both hold an error, the B error is reported first and
-the R queue waits one cycle.
+own error register. The B register holds an error for one cycle, two cycles
+after the B handshake. When both hold an error, the B error is reported first
+and the R error waits. A head beat that would log an error (SLVERR, DECERR or
+an unexpected beat) then waits as well, for as long as B errors arrive in
+consecutive cycles. A beat without an error never waits for the registers.
 
 Reset and idle
 --------------
@@ -192,10 +199,10 @@ empty. AXI cannot cancel a request, so a reset with requests outstanding must
 also reset the memory controller's port. A response that still arrives for a
 request from before the reset is dropped and logged as unexpected.
 ``idle_o`` is high when the table is empty, which means that every read slot
-is free, no AR flag is set, no release is held, no write data is queued or in
-flight, the AR, AW, W and R queues are empty, no B response is held and no
-event or error is pending. A reset frees every read slot, so the requester of
-a read whose entry has retired gets no data.
+is free, no AR flag is set, no write data is queued or in flight, the AR, AW,
+W and R queues are empty, no B response is held and no event or error is
+pending. A reset frees every read slot, so the requester of a read whose entry
+has retired gets no data.
 
 Ports
 -----
