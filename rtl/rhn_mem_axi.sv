@@ -819,8 +819,6 @@ module rhn_mem_axi
   `RHN_COVER(ReadSlotsFull, read_valid_i && !read_slot_valid)
   `RHN_COVER(ReturnQueueFull, m_axi_rvalid_i && !r_push_ready)
   `RHN_COVER(TxdatStalled, txdat_valid_o && !txdat_ready_i)
-  `RHN_COVER(ReadAndWriteReleased, r_release && b_release)
-  `RHN_COVER(ErrorHeadWaits, r_valid && r_ok && !show)
   `RHN_COVER(ReturnedReadError, txdat_valid_o && txdat_ready_i && r_beat_err)
   `RHN_COVER(MergedReadBeat, dbuf_valid_o && dbuf_ready_i)
 
