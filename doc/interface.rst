@@ -1656,7 +1656,13 @@ line as CompData after both beats have arrived, as on dmt. On ``rhn_top_dmt``
 every home read (DMT off) returns its data through its entry in the same way.
 
 TXDAT carries the data that entries send from the data buffer and the data
-that the memory port sends. When both have a beat ready in a cycle in which
+that the memory port sends. A beat of the memory port is ready in the cycle in
+which it heads the read data queue, at the earliest the cycle after its R
+handshake. The one exception is a beat with RRESP SLVERR or DECERR, which is
+not ready in a cycle in which the port logs a write error (two cycles after a
+B handshake with BRESP SLVERR or DECERR, or with a BID that names no
+outstanding write) while an earlier read error of the port still waits to be
+logged. When both have a beat ready in a cycle in which
 TXDAT holds a credit, the one that did not send the previous beat goes. A
 ready beat therefore waits for at most one beat of the other source, counted
 over the cycles in which TXDAT holds a credit. Beats of different lines can
