@@ -208,6 +208,21 @@ int rhn_dpi_entry_reuse(int same_requester) { return (int)rhn_model_entry_reuse(
 
 int rhn_dpi_early_retired(void) { return (int)rhn_model_early_retired(); }
 
+int rhn_dpi_mem_errors(void) { return rhn_model_mem_errors(); }
+
+int rhn_dpi_mem_error(int index, int *code, int *node, int *txn_id, int *entry, long long *cycle) {
+  rhn_log_t e;
+  if (!rhn_model_mem_error(index, &e)) return 0;
+  *code = e.code;
+  *node = e.node;
+  *txn_id = e.txn_id;
+  *entry = e.entry;
+  *cycle = (long long)e.cycle;
+  return 1;
+}
+
+void rhn_dpi_mem_errors_clear(void) { rhn_model_mem_errors_clear(); }
+
 #ifdef __cplusplus
 }
 #endif

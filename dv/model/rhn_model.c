@@ -16,6 +16,7 @@
 #define NEVER UINT64_MAX
 #define FIRST_SNOOP_CYCLES 5
 #define PORT_RETURN_CYCLES 2
+#define MEM_LOG_SIZE 16
 
 /* directory state of one cluster */
 enum { DIR_I = 0, DIR_SC, DIR_SD, DIR_U };
@@ -56,6 +57,7 @@ struct memw {
   uint8_t data[RHN_LINE_BYTES];
   uint64_t be;
   int sn_txn_id;
+  int entry;
   int beats_seen;
   int full;
 };
@@ -236,6 +238,8 @@ static long stat_paths[32];
 static long stat_ops[64];
 static long stat_clean_bytes;
 static long stat_retry, stat_grant, stat_victims, stat_walk_bi, stat_fwd_fail, stat_ptl_merge;
+static rhn_log_t mem_log[MEM_LOG_SIZE];
+static int mem_log_count;
 
 static const char *path_names[32] = {
     "error completion", "home CompData", "direct CompData", "separate home", "separate direct",
@@ -309,6 +313,25 @@ static const char *state_name(int resp) {
 }
 
 static int is_cluster(int node) { return node >= 0 && node < RHN_CLUSTERS; }
+
+/* EXOK is taken as OK on every input */
+static int is_resp_error(int resp_err) { return resp_err == RHN_ERR_DERR || resp_err == RHN_ERR_NDERR; }
+
+static int memory_nid(void) { return cfg.axi ? 0 : cfg.sub_nid; }
+
+/* each flit with an error is one log event, so a second one sets OVERFLOW */
+static void log_mem_error(int code, int node, int txn_id, int entry) {
+  if (mem_log_count < MEM_LOG_SIZE) {
+    rhn_log_t *e = &mem_log[mem_log_count];
+    e->code = code;
+    e->node = node;
+    e->txn_id = txn_id;
+    e->entry = entry;
+    e->cycle = now;
+  }
+  mem_log_count++;
+  trace("log code %d node %d txn %d entry %d", code, node, txn_id, entry);
+}
 
 static int is_allocating(int op) {
   return op == RHN_REQ_READ_CLEAN || op == RHN_REQ_READ_SHARED || op == RHN_REQ_READ_UNIQUE ||
@@ -1895,6 +1918,7 @@ void rhn_model_sn_txreq(const rhn_snreq_t *req) {
     if (!ln->wh) ln->wt = NULL;
     w->next = NULL;
     w->sn_txn_id = req->txn_id & 255;
+    w->entry = w->owner ? w->owner->entry : -1;
     sn_writes[req->txn_id & 255] = w;
     ln->sn_busy++;
     {
@@ -2124,6 +2148,7 @@ void rhn_model_sn_rxrsp(const rhn_snrsp_t *rsp) {
       return;
     }
     if (w->beats_seen != 3) fail("subordinate Comp for line 0x%" PRIx64 " before its data", w->ln->la);
+    if (is_resp_error(rsp->resp_err)) log_mem_error(RHN_CODE_MEM_WRITE, memory_nid(), rsp->txn_id, w->entry);
     sn_writes[rsp->txn_id] = NULL;
     w->ln->sn_busy--;
     free(w);
@@ -2136,6 +2161,7 @@ void rhn_model_sn_rxrsp(const rhn_snrsp_t *rsp) {
       return;
     }
     sn_reads[rsp->txn_id] = NULL;
+    if (is_resp_error(rsp->resp_err)) log_mem_error(RHN_CODE_MEM_READ, cfg.sub_nid, rsp->txn_id, rsp->txn_id);
     t->mrd_receipt = 1;
     if (t->mrd == MR_DIRECT || t->mrd == MR_SEP) t->ln->sn_busy--;
     advance(t);
@@ -2152,9 +2178,12 @@ void rhn_model_sn_rxdat(const rhn_sndat_t *dat) {
     return;
   }
   if ((t->mrd_beats >> beat) & 1) fail("%s: memory data beat %d twice", txn_name(t), beat);
-  if (dat->resp_err != RHN_ERR_OK && dat->resp_err != RHN_ERR_EXOK) {
+  if (is_resp_error(dat->resp_err)) {
     t->data_err = 1;
     t->mrd_err_beats |= 1 << beat;
+    /* on axi the entry may have retired, so the log names the requester and the read slot */
+    if (cfg.axi) log_mem_error(RHN_CODE_MEM_READ, t->src, t->txn_id, t->read_slot);
+    else log_mem_error(RHN_CODE_MEM_READ, cfg.sub_nid, dat->txn_id, dat->txn_id);
   }
   diff = t->data_err ? -1 : first_diff(dat->data, &t->mrd_val[beat * 32], 0xffffffffu);
   if (diff >= 0)
@@ -2335,6 +2364,7 @@ void rhn_model_reset(void) {
   pending_allocs = 0;
   exit_walking = disable_walking = exit_pending = 0;
   memset(early_beats, 0, sizeof(early_beats));
+  mem_log_count = 0;
   memset(&csr, 0, sizeof(csr));
   csr.member = 0xffffu;
   csr.dct_en = 0xfffffu;
@@ -2371,6 +2401,16 @@ long rhn_model_path_count(int path) { return path >= 0 && path < 32 ? stat_paths
 long rhn_model_entry_reuse(int same_requester) { return same_requester ? stat_reuse_same : stat_reuse_other; }
 
 long rhn_model_early_retired(void) { return stat_early_retire; }
+
+int rhn_model_mem_errors(void) { return mem_log_count; }
+
+int rhn_model_mem_error(int index, rhn_log_t *out) {
+  if (index < 0 || index >= mem_log_count || index >= MEM_LOG_SIZE) return 0;
+  *out = mem_log[index];
+  return 1;
+}
+
+void rhn_model_mem_errors_clear(void) { mem_log_count = 0; }
 
 int rhn_model_final_check(void) {
   int i, c, before = errors;

@@ -89,6 +89,9 @@ enum { RHN_SN_DAT_COMP_DATA = 0, RHN_SN_DAT_WRITE_DATA = 1 };
 
 enum { RHN_ERR_OK = 0, RHN_ERR_EXOK = 1, RHN_ERR_DERR = 2, RHN_ERR_NDERR = 3 };
 
+/* error log codes of the memory port */
+enum { RHN_CODE_MEM_READ = 9, RHN_CODE_MEM_WRITE = 10 };
+
 typedef struct {
   int tgt, src, txn_id, opcode;
   uint64_t addr; /* physical address */
@@ -125,6 +128,12 @@ typedef struct {
   uint32_t be;
   uint8_t data[RHN_BEAT_BYTES];
 } rhn_sndat_t;
+
+/* one error the slice must log, with the cycle its flit reached the port */
+typedef struct {
+  int code, node, txn_id, entry;
+  uint64_t cycle;
+} rhn_log_t;
 
 typedef struct {
   int num_sets;
@@ -197,6 +206,11 @@ int rhn_model_dir_holders(uint64_t line);
 long rhn_model_path_count(int path);
 long rhn_model_entry_reuse(int same_requester);
 long rhn_model_early_retired(void);
+
+/* memory port errors since the last clear, oldest first */
+int rhn_model_mem_errors(void);
+int rhn_model_mem_error(int index, rhn_log_t *out);
+void rhn_model_mem_errors_clear(void);
 
 #ifdef __cplusplus
 }
