@@ -323,6 +323,11 @@ module rhn_tb;
   sn_req_flit_t buf_sn_req[$];
   sn_dat_flit_t buf_sn_dat[$];
 
+  // SN RXDAT beats and the cycles they were driven, kept while a test watches them
+  bit record_sn_rxdat;
+  sn_dat_flit_t sn_rxdat_sent[$];
+  longint sn_rxdat_sent_at[$];
+
   // configuration mirror
   int unsigned csr_dct;
   int unsigned csr_dmt;
@@ -679,6 +684,10 @@ module rhn_tb;
       sn_rxdat_flit <= flit;
       rhn_dpi_sn_dat(0, int'(flit.tgt_id), int'(flit.src_id), int'(flit.txn_id), int'(flit.opcode),
                      int'(flit.resp_err), int'(flit.data_id), int'(flit.be), flit.data);
+      if (record_sn_rxdat) begin
+        sn_rxdat_sent.push_back(flit);
+        sn_rxdat_sent_at.push_back(cycle);
+      end
     end
 
     if (running && cycle - last_activity > watchdog_limit && !(env.idle() && tx_buffers_empty())) begin

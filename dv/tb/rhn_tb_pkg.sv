@@ -50,6 +50,10 @@ package rhn_tb_pkg;
   import "DPI-C" function int rhn_dpi_path_count(input int path);
   import "DPI-C" function int rhn_dpi_entry_reuse(input int same_requester);
   import "DPI-C" function int rhn_dpi_early_retired();
+  import "DPI-C" function int rhn_dpi_mem_errors();
+  import "DPI-C" function int rhn_dpi_mem_error(input int index, output int code, output int node, output int txn_id,
+                                                output int entry, output longint cycle);
+  import "DPI-C" function void rhn_dpi_mem_errors_clear();
 
   typedef bit [511:0] line_data_t;
 
@@ -194,6 +198,7 @@ package rhn_tb_pkg;
     int completed;
     int last_dbid;
     int last_resp_err;
+    int last_beat_err[2];
     int last_txn;
     int dbid_of[longint];
     int snoops_answered;
@@ -416,6 +421,7 @@ package rhn_tb_pkg;
       txn[id_].resp = resp_int(flit.resp);
       txn[id_].resp_err = int'(flit.resp_err);
       last_resp_err = int'(flit.resp_err);
+      last_beat_err[flit.data_id] = int'(flit.resp_err);
       dbid_of[txn[id_].la] = int'(flit.dbid);
       if (flit.opcode == DatCompData) begin
         last_dbid = int'(flit.dbid);
@@ -988,9 +994,18 @@ package rhn_tb_pkg;
     endfunction
   endclass
 
+  // a home read's data as a test sets it: RespErr by data_id, the data_id sent first and the cycles between beats
+  typedef struct {
+    resp_err_e resp_err[2];
+    int first;
+    int spacing;
+  } sn_read_plan_t;
+
   // memory controller behind the subordinate port
   typedef struct {
     sn_req_flit_t req;
+    bit planned;
+    sn_read_plan_t plan;
     longint receipt_due;
     longint data_due;
     bit receipt_sent;
@@ -1111,6 +1126,15 @@ package rhn_tb_pkg;
     sn_read_t reads[$];
     sn_write_t writes[int];
 
+    // taken in turn by the next home reads, write Comps and ReadReceipts
+    sn_read_plan_t read_plans[$];
+    resp_err_e comp_errs[$];
+    resp_err_e receipt_errs[$];
+
+    // second beats of planned reads waiting for their cycle
+    sn_dat_flit_t later_beats[$];
+    longint later_due[$];
+
     function new(rhn_env parent);
       super.new(parent);
     endfunction
@@ -1125,6 +1149,11 @@ package rhn_tb_pkg;
         read.receipt_due = env.cycle + env.rng.range(2, latency / 2);
         read.receipt_sent = 0;
         read.sampled = 0;
+        read.planned = 0;
+        if (flit.return_nid == node_id_t'(env.home_nid) && read_plans.size() > 0) begin
+          read.planned = 1;
+          read.plan = read_plans.pop_front();
+        end
         reads.push_back(read);
       end else begin
         int key = int'(flit.txn_id);
@@ -1154,6 +1183,11 @@ package rhn_tb_pkg;
     endfunction
 
     virtual function void step();
+      while (later_beats.size() > 0 && later_due[0] <= env.cycle) begin
+        env.send_sn_dat(later_beats.pop_front());
+        void'(later_due.pop_front());
+      end
+
       // reads
       for (int i = 0; i < reads.size(); i++) begin
         sn_read_t read = reads[i];
@@ -1167,7 +1201,10 @@ package rhn_tb_pkg;
           rsp.src_id = node_id_t'(env.sub_nid);
           rsp.txn_id = read.req.txn_id;
           rsp.opcode = SnRspReadReceipt;
-          if (fail_receipts > 0) begin
+          if (receipt_errs.size() > 0) begin
+            rsp.resp_err = receipt_errs.pop_front();
+            read.failed = rsp.resp_err inside {RespErrDerr, RespErrNderr};
+          end else if (fail_receipts > 0) begin
             fail_receipts--;
             rsp.resp_err = RespErrNderr;
             read.failed = 1;
@@ -1199,7 +1236,9 @@ package rhn_tb_pkg;
           rsp.src_id = node_id_t'(env.sub_nid);
           rsp.txn_id = writes[key].req.txn_id;
           rsp.opcode = SnRspComp;
-          if (fail_writes > 0) begin
+          if (comp_errs.size() > 0) begin
+            rsp.resp_err = comp_errs.pop_front();
+          end else if (fail_writes > 0) begin
             fail_writes--;
             rsp.resp_err = RespErrNderr;
           end
@@ -1214,6 +1253,10 @@ package rhn_tb_pkg;
     function void send_read_data(sn_read_t read, bit direct);
       int first = env.rng.range(0, 1);
       bit data_error = 0;
+      if (!direct && read.planned) begin
+        send_planned_data(read);
+        return;
+      end
       if (!direct && fail_reads > 0) begin
         fail_reads--;
         data_error = 1;
@@ -1249,8 +1292,29 @@ package rhn_tb_pkg;
       end
     endfunction
 
+    function void send_planned_data(sn_read_t read);
+      for (int k = 0; k < 2; k++) begin
+        int beat = k == 0 ? read.plan.first : 1 - read.plan.first;
+        sn_dat_flit_t flit = '0;
+        flit.tgt_id = node_id_t'(env.home_nid);
+        flit.src_id = node_id_t'(env.sub_nid);
+        flit.txn_id = read.req.txn_id;
+        flit.opcode = SnDatCompData;
+        flit.resp_err = read.plan.resp_err[beat];
+        flit.data_id = beat_id_t'(beat);
+        flit.be = '1;
+        flit.data = read.value[256*beat+:256];
+        if (k == 0 || read.plan.spacing <= 1) begin
+          env.send_sn_dat(flit);
+        end else begin
+          later_beats.push_back(flit);
+          later_due.push_back(env.cycle + read.plan.spacing);
+        end
+      end
+    endfunction
+
     virtual function bit idle();
-      return reads.size() == 0 && writes.num() == 0;
+      return reads.size() == 0 && writes.num() == 0 && later_beats.size() == 0;
     endfunction
 
     virtual function int reads_outstanding();
