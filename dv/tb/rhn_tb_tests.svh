@@ -1468,6 +1468,7 @@ endtask
 `include "rhn_tb_tests_mutants.svh"
 `include "rhn_tb_tests_cover.svh"
 `include "rhn_tb_tests_return.svh"
+`include "rhn_tb_tests_mem_errors.svh"
 
 // Each test runs from an initial block of its own, which Verilator turns into a C++ function of its own,
 // so the test code compiles in parallel. A single case statement over all tests inlines them into one
@@ -1560,6 +1561,8 @@ bit known_tests[string];
 `rhn_tb_test(test_txdat_starved_reads, '{"txdat_starved_reads"})
 `rhn_tb_test(test_axi_read_error_retired, '{"axi_read_error_retired"})
 `rhn_tb_test(test_reset_mid_read, '{"reset_mid_read"})
+`rhn_tb_test(test_mem_read_error_after_exok, '{"mem_read_error_after_exok"})
+`rhn_tb_test(test_mem_exok_not_error, '{"mem_exok_not_error"})
 
 task automatic run_test();
   if (!known_tests.exists(test_name)) begin

@@ -26,6 +26,7 @@ TESTS := smoke read_home read_sep read_dmt read_dmt_sep forward snoop_data make_
          errors_flow_same_cycle snoop_errors_back_to_back make_invalid_writeback_crossing mem_order_two_waiters \
          error_request_in_chain retry_lane1_backpressure axi_wdata_first \
          read_entry_reuse home_read_same_line txdat_starved_reads axi_read_error_retired reset_mid_read \
+         mem_read_error_after_exok mem_exok_not_error \
          random random_small random_config
 RANDOM_TESTS := random random_small random_config
 RANDOM_SEEDS := 1 2 3
@@ -34,11 +35,13 @@ RANDOM_SEEDS := 1 2 3
 #   read_dmt, read_dmt_sep: ReadNoSnp and ReadNoSnpSep with data straight to the requester exist only on the
 #     subordinate port, and their home paths are covered by read_home and read_sep
 #   dmt_read_then_snoop_before_data: needs subordinate data that bypasses the home
+#   mem_read_error_after_exok, mem_exok_not_error: RespErr per SN RXDAT beat and on SN RXRSP, flits that only the
+#     subordinate port has, while axi_mem_errors covers RRESP and BRESP
 #   axi_mem_errors: SLVERR and DECERR on RRESP and BRESP, the AXI form of the memory errors in errors
 #   axi_wdata_first: W beats taken ahead of their AW, which only a manager port can be offered
 #   axi_read_error_retired: an entry retires before its memory data only where the AXI port returns that data
 #     itself, and the DMT form of a read error on a retired entry is the ReadReceipt error in errors
-DMT_ONLY := read_dmt read_dmt_sep dmt_read_then_snoop_before_data
+DMT_ONLY := read_dmt read_dmt_sep dmt_read_then_snoop_before_data mem_read_error_after_exok mem_exok_not_error
 AXI_ONLY := axi_mem_errors axi_wdata_first axi_read_error_retired
 OTHER_ONLY_dmt := $(AXI_ONLY)
 OTHER_ONLY_axi := $(DMT_ONLY)
