@@ -652,6 +652,22 @@ Tests
        read is offered while four reads are held at memory, with the same
        log.
      - reset with reads outstanding, R beat for a free read slot
+   * - mem_read_error_after_exok
+     - Sixteen ReadShared from cluster 4 with its ``RHN_DMT_EN`` bit clear,
+       each served by a home read whose SN CompData carries DERR or NDERR
+       on one beat and EXOK on the other (dmt only). The beats arrive in
+       the order 0, 1 or 1, 0, in adjacent cycles or four cycles apart.
+       Both CompData beats to the requester must carry DERR, and the log
+       must hold exactly one code 9 with the subordinate's node ID and the
+       entry as TxnID and entry, with OVERFLOW clear.
+     - memory read error after an EXOK beat
+   * - mem_exok_not_error
+     - EXOK on both SN CompData beats of four home reads in either beat
+       order, on the Comp of the memory write of a WriteNoSnpFull and of a
+       WriteBackFull, and on the subordinate's ReadReceipt of a DMT
+       ReadShared and of an ordered DMT ReadOnce (dmt only). The data must
+       carry OK and the error log must stay empty.
+     - EXOK taken as OK on every subordinate input
 
 Coverage
 --------
