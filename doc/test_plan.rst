@@ -53,7 +53,9 @@ for every channel and behavioural models of everything outside the slice.
        A read is fixed in order when its ReadReceipt is sent. Writes take
        effect at their Comp, which comes after a random delay, so writes to
        different lines complete out of order. Read and write errors can be
-       injected.
+       injected, and a test can give each beat of a home read its own
+       RespErr, the beat order and the spacing of the beats, and the RespErr
+       of the next Comp or ReadReceipt.
    * - AXI4 memory (axi)
      - Memory with read and write latencies of 120 ± 40 cycles and random
        backpressure on AW, W, AR, R and B, except in the latency, throughput,
@@ -130,6 +132,13 @@ pending for its line until its second R beat has been taken. The model
 expects DERR on a data beat whose own R beat, or the first R beat of its
 burst, carried an error.
 
+The model also keeps the error log entries that the memory port must make:
+one for each SN CompData beat, ReadReceipt or write Comp with RespErr DERR or
+NDERR, and for each R beat of a home read or B response with SLVERR or
+DECERR. EXOK is
+OK on every input. The memory error tests compare ``RHN_ERR_STATUS`` and
+``RHN_ERR_INFO`` with these entries.
+
 The model checks the following at every message and at the end of each test:
 
 - Each line has one writer or only readers in the caches.
@@ -200,9 +209,10 @@ overrides the victim checking mode, and ``+LINES=n`` and ``+CYCLES=n`` size
 the random tests. On the axi variant ``+AXI_BACKPRESSURE=0|1`` overrides the
 memory backpressure and ``+AXI_WDATA_FIRST=0|1`` the W-first mode.
 ``dv/tb/tb.mk`` lists the tests of one variant only with their reasons
-(``read_dmt``, ``read_dmt_sep`` and ``dmt_read_then_snoop_before_data`` on
-dmt, ``axi_mem_errors``, ``axi_wdata_first`` and ``axi_read_error_retired``
-on axi).
+(``read_dmt``, ``read_dmt_sep``, ``dmt_read_then_snoop_before_data``,
+``mem_read_error_after_exok`` and ``mem_exok_not_error`` on dmt,
+``axi_mem_errors``, ``axi_wdata_first`` and ``axi_read_error_retired`` on
+axi).
 
 Tests
 -----
