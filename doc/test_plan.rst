@@ -45,10 +45,17 @@ for every channel and behavioural models of everything outside the slice.
        and carries forwarded CompData and DMT data straight to the requester
        after a random delay.
    * - Subordinate
-     - Memory with a latency of 120 ± 40 cycles. A read is fixed in order
-       when its ReadReceipt is sent. Writes take effect at their Comp, which
-       comes after a random delay, so writes to different lines complete out
-       of order. Read and write errors can be injected.
+     - Memory with a latency of 120 ± 40 cycles, drawn for each read. The
+       ReadReceipt of a DMT read is on SN RXRSP *d* + 1 cycles after its
+       request is on SN TXREQ, or later if it waits for a credit, where *d*
+       is drawn uniformly from 2 to half of that read's latency. In the
+       throughput load *d* is therefore 2 to 80 cycles, about 31 on average.
+       A read is fixed in order when its ReadReceipt is sent. Writes take
+       effect at their Comp, which comes after a random delay, so writes to
+       different lines complete out of order. Read and write errors can be
+       injected, and a test can give each beat of a home read its own
+       RespErr, the beat order and the spacing of the beats, and the RespErr
+       of the next Comp or ReadReceipt.
    * - AXI4 memory (axi)
      - Memory with read and write latencies of 120 ± 40 cycles and random
        backpressure on AW, W, AR, R and B, except in the latency, throughput,
@@ -125,6 +132,13 @@ pending for its line until its second R beat has been taken. The model
 expects DERR on a data beat whose own R beat, or the first R beat of its
 burst, carried an error.
 
+The model also keeps the error log entries that the memory port must make:
+one for each SN CompData beat, ReadReceipt or write Comp with RespErr DERR or
+NDERR, and for each R beat of a home read or B response with SLVERR or
+DECERR. EXOK is
+OK on every input. The memory error tests compare ``RHN_ERR_STATUS`` and
+``RHN_ERR_INFO`` with these entries.
+
 The model checks the following at every message and at the end of each test:
 
 - Each line has one writer or only readers in the caches.
@@ -195,9 +209,10 @@ overrides the victim checking mode, and ``+LINES=n`` and ``+CYCLES=n`` size
 the random tests. On the axi variant ``+AXI_BACKPRESSURE=0|1`` overrides the
 memory backpressure and ``+AXI_WDATA_FIRST=0|1`` the W-first mode.
 ``dv/tb/tb.mk`` lists the tests of one variant only with their reasons
-(``read_dmt``, ``read_dmt_sep`` and ``dmt_read_then_snoop_before_data`` on
-dmt, ``axi_mem_errors``, ``axi_wdata_first`` and ``axi_read_error_retired``
-on axi).
+(``read_dmt``, ``read_dmt_sep``, ``dmt_read_then_snoop_before_data``,
+``mem_read_error_after_exok`` and ``mem_exok_not_error`` on dmt,
+``axi_mem_errors``, ``axi_wdata_first`` and ``axi_read_error_retired`` on
+axi).
 
 Tests
 -----
@@ -652,6 +667,22 @@ Tests
        read is offered while four reads are held at memory, with the same
        log.
      - reset with reads outstanding, R beat for a free read slot
+   * - mem_read_error_after_exok
+     - Sixteen ReadShared from cluster 4 with its ``RHN_DMT_EN`` bit clear,
+       each served by a home read whose SN CompData carries DERR or NDERR
+       on one beat and EXOK on the other (dmt only). The beats arrive in
+       the order 0, 1 or 1, 0, in adjacent cycles or four cycles apart.
+       Both CompData beats to the requester must carry DERR, and the log
+       must hold exactly one code 9 with the subordinate's node ID and the
+       entry as TxnID and entry, with OVERFLOW clear.
+     - memory read error after an EXOK beat
+   * - mem_exok_not_error
+     - EXOK on both SN CompData beats of four home reads in either beat
+       order, on the Comp of the memory write of a WriteNoSnpFull and of a
+       WriteBackFull, and on the subordinate's ReadReceipt of a DMT
+       ReadShared and of an ordered DMT ReadOnce (dmt only). The data must
+       carry OK and the error log must stay empty.
+     - EXOK taken as OK on every subordinate input
    * - txdat_return_alternation
      - 8,000 cycles of random traffic from every requester on 256 coherent
        and 16 I/O lines (axi only). About a quarter of the requesters have

@@ -64,6 +64,16 @@ to, and the new access heads its line. Accesses to one line therefore reach
 memory in acceptance order, and an access never overtakes an unacknowledged
 write or an unreceipted DMT read to its line.
 
+Issued accesses leave through ``ReleasePorts`` release ports, one in
+``rhn_mem_dmt`` and two in ``rhn_mem_axi``. Each port frees its position and
+wakes its successor in the cycle it is used, and every port can be used in
+the same cycle. Only the head of a line is ever issued, so two releases in
+one cycle are always on different lines and wake different successors. The
+leaving positions of all ports are decoded beside the tail compare, not after
+it, so the link of a new access does not lengthen with the number of ports.
+Assertions check that a released position is issued, is not the picked one,
+and differs in position and line from the other port's release.
+
 Ordered reads (``read_i.ordered``) are chained the same way per requester,
 named by ``read_i.return_nid``, which must be a requester (0 to 19) on every
 ordered read, including home reads. An ordered read waits until the previous
@@ -176,10 +186,10 @@ Every event is a one-cycle pulse from a register, one cycle after its cause.
      - OK
    * - ``data_valid_o``
      - The second beat of a home read taken by ``rhn_dbuf``.
-     - First of the two beats that is not OK, else OK.
+     - DERR or NDERR of the first beat that has one, else OK.
    * - ``receipt_valid_o``
      - ReadReceipt of a DMT read.
-     - From the ReadReceipt.
+     - DERR or NDERR from the ReadReceipt, else OK.
    * - ``write_sent_valid_o``
      - The second beat of a write sent to SN TXDAT.
      - OK
@@ -200,16 +210,16 @@ Errors
    * - SN RXDAT flit for no issued home read, or a repeated beat
      - ``ErrUnexpectedDat``
      - sender, flit TxnID, TxnID bits 5:0
-   * - CompData beat or ReadReceipt with ``resp_err`` not OK
+   * - CompData beat or ReadReceipt with ``resp_err`` DERR or NDERR
      - ``ErrMemRead``
      - ``SubordinateNodeId``, read TxnID, entry
-   * - Comp with ``resp_err`` not OK
+   * - Comp with ``resp_err`` DERR or NDERR
      - ``ErrMemWrite``
      - ``SubordinateNodeId``, write TxnID, entry that issued the write
 
-Each receive channel has its own error register. When both hold an error, the
-response error is reported first and SN RXDAT waits one cycle. Unexpected
-flits also fail an assertion.
+EXOK is taken as OK on both receive channels. Each receive channel has its
+own error register. When both hold an error, the response error is reported
+first and SN RXDAT waits one cycle. Unexpected flits also fail an assertion.
 
 Link and idle
 -------------
