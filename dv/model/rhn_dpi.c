@@ -223,6 +223,8 @@ int rhn_dpi_mem_error(int index, int *code, int *node, int *txn_id, int *entry, 
 
 void rhn_dpi_mem_errors_clear(void) { rhn_model_mem_errors_clear(); }
 
+int rhn_dpi_read_slot_return(int slot, int *src, int *txn_id) { return rhn_model_read_slot_return(slot, src, txn_id); }
+
 #ifdef __cplusplus
 }
 #endif

@@ -2412,6 +2412,14 @@ int rhn_model_mem_error(int index, rhn_log_t *out) {
 
 void rhn_model_mem_errors_clear(void) { mem_log_count = 0; }
 
+int rhn_model_read_slot_return(int slot, int *src, int *txn_id) {
+  txn_t *t;
+  if (!cfg.axi || slot < 0 || slot >= READ_SLOTS || !(t = read_slots[slot])) return -1;
+  *src = t->src;
+  *txn_id = t->txn_id;
+  return port_sends_data(t);
+}
+
 int rhn_model_final_check(void) {
   int i, c, before = errors;
   line_t *ln;
