@@ -211,8 +211,8 @@ memory backpressure and ``+AXI_WDATA_FIRST=0|1`` the W-first mode.
 ``dv/tb/tb.mk`` lists the tests of one variant only with their reasons
 (``read_dmt``, ``read_dmt_sep``, ``dmt_read_then_snoop_before_data``,
 ``mem_read_error_after_exok`` and ``mem_exok_not_error`` on dmt,
-``axi_mem_errors``, ``axi_wdata_first`` and ``axi_read_error_retired`` on
-axi).
+``axi_mem_errors``, ``axi_wdata_first``, ``axi_read_error_retired`` and
+``txdat_return_alternation`` on axi).
 
 Tests
 -----
