@@ -161,7 +161,10 @@ Weaknesses
        tests check only that a back-invalidated line was not live and that no set holds more than 16 lines.
    * - Random test reach
      - ``make test VARIANT=dmt TEST=random SEED=1`` makes no partial merge and takes no filter victim (its model
-       summary shows none), so those paths are reached only by directed tests.
+       summary shows none), so those paths are reached only by directed tests. The random clusters seldom hold
+       a line dirty, so ``make test VARIANT=axi TEST=random SEED=1`` completes one writeback among 6,766
+       requests. ``txdat_return_alternation`` therefore writes back a dirty line every 8 cycles of its own
+       load, and the random tests do not.
    * - RetryAck bound under lane 1 backpressure
      - ``retry_lane1_backpressure`` keeps the tracker full while lane 1 holds 1 to 8 credits and stops in
        bursts. On seeds 1 to 3 of both variants, 54 to 76 RetryAcks a run left behind 3 other lane 1 flits,
