@@ -20,34 +20,28 @@ Missed targets
        chain, and two waiters in the memory ordering table). Neither is reached through the ports under the
        ordering and retirement rules of the specification with the testbench's memory models.
    * - Layout
-     - ``make pnr VARIANT=dmt`` lays out each unit alone at the sizes of the README. ``rhn_hazard``, ``rhn_cfg``
-       and ``rhn_ingress`` pass at both corners. ``rhn_dbuf``, with its register files placed by
-       ``syn/dbuf_macros.tcl``, passed placement, clock tree synthesis and global routing, and was stopped in the
-       second pass of detailed routing with 12,352 violations left after the first. ``rhn_sf_bank`` ended in
-       global routing with 24 overflowed tracks in the channels between its four macros, and with 8 µm macro
-       channels it passed global routing and was stopped early in detailed routing. Both were stopped to free
-       memory for the continuous integration run, so neither counts as an attempt at the figures. ``rhn_snoop``,
-       ``rhn_flow`` and ``rhn_mem_dmt`` have not been laid out to the end, because at most two units fit in the
-       memory of the project machine at a time and detailed routing of one unit takes two hours or more. The
-       axi units (``rhn_mem_axi``, and ``rhn_cfg`` and ``rhn_flow`` without direct memory transfer) were not run.
+     - ``make pnr VARIANT=dmt`` lays out each unit alone at the sizes of the README, at 2,777 ps with half the
+       period outside each port. ``rhn_hazard``, ``rhn_ingress`` and ``rhn_cfg`` pass at both corners on commit
+       c9478e2, whose RTL of these units is the current one.
+       ``rhn_snoop``, ``rhn_sf_bank``, ``rhn_dbuf``, ``rhn_flow`` and ``rhn_mem_dmt`` have not been laid out
+       to the end under these constraints, and the axi units (``rhn_mem_axi``, and ``rhn_cfg`` and
+       ``rhn_flow`` without direct memory transfer) have not been run. At most two units fit in the memory of
+       the project machine at a time, and detailed routing of one unit takes about an hour or more. An earlier
+       attempt under 30% port budgets stopped ``rhn_snoop``, ``rhn_dbuf`` and ``rhn_sf_bank`` in detailed
+       routing, as the README gives.
    * - Full-size synthesis
-     - The ``make synth`` and ``make synth-units`` figures in the README were taken on an earlier revision of the
-       RTL, before the port registers, the second filter request port, the 32 memory write slots and the sizing
-       of ``rhn_flow`` by ``NumEntries``. Two runs of ``make synth VARIANT=dmt`` on the current RTL were
-       stopped in technology mapping, unfinished, the second after three hours beside two layout runs, and the
-       other synthesis targets were not run.
-   * - Continuous integration time on two cores
-     - The two-core time in the README is from commit 3d881c4, before the cluster cache tests, the system test
-       and the cache's planted faults joined ``.ci/run``. It has not been measured since, so the run's time
-       on two cores against its 120-minute limit is known only from the eight-core run (1,149 s).
+     - ``make synth`` has not been run to the end on the current RTL and constraints, so the whole block at
+       full size has no timing figure. A run of ``make synth VARIANT=dmt`` at 2,777 ps on commit 0f4140d was
+       stopped in technology mapping to free memory for the gate-level checks beside two layout runs, and two
+       runs on earlier RTL were stopped there as well. The assembled block is timed at the layout sizes only
+       (``make gate``), and ``make synth-units`` was last run on an earlier revision of the RTL.
    * - Cluster cache timing
      - ``make synth BLOCK=l2`` maps ``rhn_l2_top`` at full size and times it before placement at the slow corner
-       against 2.78 ns. Three runs were made: 179,216 cells and 97 macros with a worst slack of −8.47 ns, then
-       173,371 cells with −5.02 ns (the best figure, on commit 785be29), and, after the RXRSP and RXDAT flits
-       were registered in ``rhn_l2_link_route`` with the MSHR select decoded into copies, 166,359 cells with
-       −5.21 ns (on commit dea0395). In the last run every failing path starts at the registered DataID bit of
-       the RXDAT flit, which drives 257 loads directly and 265 through one buffer into the beat logic of every
-       MSHR. About 5.6 ns of the path is in those two unbuffered nets and its logic after them is ten gates
+       against 2,777 ps. On commit c9478e2, whose cache RTL is the current one, it gives 166,359 cells and 97
+       macros with a worst slack of −5.21 ns. Earlier runs against 2,780 ps gave −8.47 ns (179,216 cells),
+       −5.02 ns (173,371 cells, the best figure, on commit 785be29) and −5.21 ns on the current cache RTL. In
+       the last run every failing path starts at the registered DataID bit of the RXDAT flit, which drives 257
+       loads directly and 265 through one buffer into the beat logic of every MSHR. About 5.6 ns of the path is in those two unbuffered nets and its logic after them is ten gates
        deep, so the fix is a per-beat select decoded on the way in and registered in copies, as the MSHR select
        already is. The path from the pipe's P3 register through the request offer, the link arbiter and the
        credit check into the TXREQ port register takes 0.87 ns (17 gates). No placed or routed figure exists.
@@ -98,11 +92,13 @@ Missing features and checks
        arbitration, and reset.
    * - Read data returned through the AXI memory port
      - The axi variant returns home read data through read slots of ``rhn_mem_axi``, and the entry of such a
-       read retires as a direct read does (Rona-HN home node slice, Home read return on axi). ``make gate
-       VARIANT=axi`` and the layout of the axi units have not been run on the changed RTL. No formal property
-       covers the read slots or the TXDAT arbitration, whose checks are concurrent assertions run in
-       simulation. The reduced layout build of ``rhn_mem_axi`` keeps 64 read slots, because ``ReadSlots`` is
-       not passed from the top.
+       read retires as a direct read does (Rona-HN home node slice, Home read return on axi). The axi units
+       have not been laid out. No formal property covers the read slots or the TXDAT arbitration, whose checks
+       are concurrent assertions run in simulation and the port-level check of ``txdat_return_alternation``.
+       No test reaches the one wait a memory beat can still have, a beat with an AXI read error at the head of
+       the read data queue while both error registers of the port hold an error, which is checked only by the
+       assertion ``ErrorHeadWaitsForRegister``. The reduced layout build of ``rhn_mem_axi`` keeps 64 read
+       slots, because ``ReadSlots`` is not passed from the top.
    * - Cluster cache
      - The eight units of ``rhn_l2_top`` run under the cache's top-level testbench and C reference model
        (``make test BLOCK=l2``) and under the system test with the slice (``make test BLOCK=system``). Its own
@@ -195,15 +191,21 @@ Weaknesses
        reports (STA-1111) that the arcs of the XOR2, XNOR2 and HAxp5 cells do not match between the two. Hold
        slack at the fast corner through those cells may not use their fast-corner delays.
    * - Paths between units
-     - The layout covers each unit alone, with 30% of the period outside each of its ports. A path that leaves
-       one unit through logic and enters another through logic is held to that budget on both sides, but the
-       wires between units and the glue of ``rhn_core`` are not laid out, so no routed figure covers them.
+     - Each unit is laid out alone with half the period outside each of its ports, so a path from one unit's
+       flop through logic to a port and on through its peer's logic fits in the period. A path through a unit
+       from an input to an output, such as the victim take and allocation of ``rhn_ingress``, is left out of
+       the unit's timing and is timed only in the assembled block by ``make gate``, before placement and with
+       ideal wires (worst slack +753.4 ps on dmt, +778.7 ps on axi). The wires between units and the glue
+       of ``rhn_core`` are not laid out, so no routed figure covers them.
    * - Cluster cache long paths
-     - Two paths of the cache have not been through synthesis and are the first to check when it runs. A new
-       request offered to P0 from the port register of ``rhn_l2_req`` passes 64 line compares of 42 bits and
-       then the P0 priority and tag bank decode of ``rhn_l2_pipe`` to the tag RAM address, across the two
-       units. The merge write of a partial store runs from the data macro outputs through the 32-bank select
-       and the byte merge back to the write data of every data macro in one cycle. Neither holds an adder. If
-       the first fails, the offer from the port register can be dropped for one cycle of hit and miss latency.
+     - Two paths of the cache cross much logic in one cycle. A new request offered to P0 from the port register
+       of ``rhn_l2_req`` passes 64 line compares of 42 bits and then the P0 priority and tag bank decode of
+       ``rhn_l2_pipe`` to the tag RAM address, across the two units. The merge write of a partial store runs
+       from the data macro outputs through the 32-bank select and the byte merge back to the write data of
+       every data macro in one cycle. In the netlist of ``make synth BLOCK=l2`` on commit c9478e2 the worst
+       path to any tag RAM address has +1,456.8 ps and the worst to any data macro's write data +1,218.8 ps at
+       the slow corner before placement (OpenSTA on its ``1_synth.odb``). Neither has been placed or routed. If
+       the first fails after placement, the offer from the port register can be dropped for one cycle of hit
+       and miss latency.
    * - Testbench lint
      - ``make lint`` covers the shipped RTL only. The testbench has Verilator -Wall warnings.

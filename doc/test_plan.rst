@@ -748,10 +748,9 @@ assertion fires.
 Results
 ~~~~~~~
 
-``make coverage JOBS=4`` on seed 1, with the random tests on seeds 1 to 3,
-ran 143 runs of both variants in continuous integration, all of them passing
-or listed as known failures (the two axi throughput tests), and met the
-target.
+``make coverage`` on seed 1, with the random tests on seeds 1 to 3, ran 155
+runs of both variants in the two-core continuous integration run on commit
+082fc83, all of them passing, and met the target.
 
 .. list-table::
    :header-rows: 1
@@ -761,8 +760,8 @@ target.
      - Lines
      - Branches
    * - ingress
-     - 107/107 (100.0%)
-     - 69/70 (98.6%)
+     - 109/109 (100.0%)
+     - 77/78 (98.7%)
    * - hazard
      - 38/38 (100.0%)
      - 18/20 (90.0%)
@@ -770,8 +769,8 @@ target.
      - 136/136 (100.0%)
      - 68/68 (100.0%)
    * - flow
-     - 350/350 (100.0%)
-     - 159/160 (99.4%)
+     - 370/370 (100.0%)
+     - 161/162 (99.4%)
    * - snoop
      - 56/56 (100.0%)
      - 48/50 (96.0%)
@@ -779,8 +778,8 @@ target.
      - 22/22 (100.0%)
      - 32/32 (100.0%)
    * - mem
-     - 141/149 (94.6%)
-     - 199/200 (99.5%)
+     - 165/171 (96.5%)
+     - 201/202 (99.5%)
    * - cfg
      - 107/113 (94.7%)
      - 95/100 (95.0%)
@@ -791,10 +790,10 @@ target.
      - 47/47 (100.0%)
      - 42/42 (100.0%)
    * - overall
-     - 1006/1020 (98.6%)
-     - 734/746 (98.4%)
+     - 1052/1064 (98.9%)
+     - 746/758 (98.4%)
 
-Of the 77 cover points, 75 were hit. ``TwoErrors``, ``DirtyDataDiscarded``
+Of the 91 cover points, 89 were hit. ``TwoErrors``, ``DirtyDataDiscarded``
 and ``ErrorDropped`` are each hit by one test only, errors_flow_same_cycle,
 make_invalid_writeback_crossing and snoop_errors_back_to_back in that order.
 Two were not hit, and each is listed with its reason in
