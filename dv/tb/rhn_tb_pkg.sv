@@ -1279,32 +1279,29 @@ package rhn_tb_pkg;
           flit.data = read.value[256*beat+:256];
           env.send_direct(flit);
         end else begin
-          sn_dat_flit_t flit = '0;
-          flit.tgt_id = node_id_t'(env.home_nid);
-          flit.src_id = node_id_t'(env.sub_nid);
-          flit.txn_id = read.req.txn_id;
-          flit.opcode = SnDatCompData;
-          if (data_error && beat == 0) flit.resp_err = RespErrDerr;
-          flit.data_id = beat_id_t'(beat);
-          flit.be = '1;
-          flit.data = read.value[256*beat+:256];
-          env.send_sn_dat(flit);
+          env.send_sn_dat(home_beat(read, beat, (data_error && beat == 0) ? RespErrDerr : RespErrOk));
         end
       end
+    endfunction
+
+    // one beat of a home read's data on SN RXDAT
+    function sn_dat_flit_t home_beat(sn_read_t read, int beat, resp_err_e resp_err);
+      sn_dat_flit_t flit = '0;
+      flit.tgt_id = node_id_t'(env.home_nid);
+      flit.src_id = node_id_t'(env.sub_nid);
+      flit.txn_id = read.req.txn_id;
+      flit.opcode = SnDatCompData;
+      flit.resp_err = resp_err;
+      flit.data_id = beat_id_t'(beat);
+      flit.be = '1;
+      flit.data = read.value[256*beat+:256];
+      return flit;
     endfunction
 
     function void send_planned_data(sn_read_t read);
       for (int k = 0; k < 2; k++) begin
         int beat = k == 0 ? read.plan.first : 1 - read.plan.first;
-        sn_dat_flit_t flit = '0;
-        flit.tgt_id = node_id_t'(env.home_nid);
-        flit.src_id = node_id_t'(env.sub_nid);
-        flit.txn_id = read.req.txn_id;
-        flit.opcode = SnDatCompData;
-        flit.resp_err = read.plan.resp_err[beat];
-        flit.data_id = beat_id_t'(beat);
-        flit.be = '1;
-        flit.data = read.value[256*beat+:256];
+        sn_dat_flit_t flit = home_beat(read, beat, read.plan.resp_err[beat]);
         if (k == 0 || read.plan.spacing <= 1) begin
           env.send_sn_dat(flit);
         end else begin
