@@ -22,13 +22,14 @@ Missed targets
    * - Layout
      - ``make pnr VARIANT=dmt`` lays out each unit alone at the sizes of the README, at 2,777 ps with half the
        period outside each port. ``rhn_hazard``, ``rhn_ingress`` and ``rhn_cfg`` pass at both corners on commit
-       c9478e2, whose RTL of these units is the current one.
-       ``rhn_snoop``, ``rhn_sf_bank``, ``rhn_dbuf``, ``rhn_flow`` and ``rhn_mem_dmt`` have not been laid out
-       to the end under these constraints, and the axi units (``rhn_mem_axi``, and ``rhn_cfg`` and
-       ``rhn_flow`` without direct memory transfer) have not been run. At most two units fit in the memory of
-       the project machine at a time, and detailed routing of one unit takes about an hour or more. An earlier
-       attempt under 30% port budgets stopped ``rhn_snoop``, ``rhn_dbuf`` and ``rhn_sf_bank`` in detailed
-       routing, as the README gives.
+       c9478e2 and ``rhn_mem_dmt`` on commit 0f4140d, whose RTL of these units is the current one.
+       ``rhn_snoop``, ``rhn_sf_bank``, ``rhn_dbuf`` and ``rhn_flow`` have not been laid out to the end under
+       these constraints. Of the axi units, ``rhn_mem_axi`` was stopped after the first pass of detailed routing
+       with 20,019 violations and over 20 GB in use, because at the layout size it keeps its 64 read slots and
+       synthesizes to 66,132 cells, and ``rhn_cfg`` and ``rhn_flow`` without direct memory transfer have not
+       been run. At most two units fit in the memory of the project machine at a time, and the run of one unit
+       takes about an hour. An earlier attempt under 30% port budgets stopped ``rhn_snoop``, ``rhn_dbuf`` and
+       ``rhn_sf_bank`` in detailed routing, as the README gives.
    * - Full-size synthesis
      - ``make synth`` has not been run to the end on the current RTL and constraints, so the whole block at
        full size has no timing figure. A run of ``make synth VARIANT=dmt`` at 2,777 ps on commit 0f4140d was
@@ -92,9 +93,10 @@ Missing features and checks
        arbitration, and reset.
    * - Read data returned through the AXI memory port
      - The axi variant returns home read data through read slots of ``rhn_mem_axi``, and the entry of such a
-       read retires as a direct read does (Rona-HN home node slice, Home read return on axi). The axi units
-       have not been laid out. No formal property covers the read slots or the TXDAT arbitration, whose checks
-       are concurrent assertions run in simulation and the port-level check of ``txdat_return_alternation``.
+       read retires as a direct read does (Rona-HN home node slice, Home read return on axi). No axi unit has
+       been laid out to the end (see Layout). No formal property covers the read slots or the TXDAT
+       arbitration, whose checks are concurrent assertions run in simulation and the port-level check of
+       ``txdat_return_alternation``.
        No test reaches the one wait a memory beat can still have, a beat with an AXI read error at the head of
        the read data queue while both error registers of the port hold an error, which is checked only by the
        assertion ``ErrorHeadWaitsForRegister``. The reduced layout build of ``rhn_mem_axi`` keeps 64 read

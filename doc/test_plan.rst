@@ -750,7 +750,7 @@ Results
 
 ``make coverage`` on seed 1, with the random tests on seeds 1 to 3, ran 155
 runs of both variants in the two-core continuous integration run on commit
-082fc83, all of them passing, and met the target.
+f1eaa7e, all of them passing, and met the target.
 
 .. list-table::
    :header-rows: 1

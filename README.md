@@ -67,25 +67,26 @@ which takes about 60% of the CPU time of -O2 while the tests run as fast.
 
 The table gives the time of each target of one run of `.ci/run` on a clean clone with an empty HOME
 (`env -i HOME= PATH=$PATH .ci/run`). Each time is that of the target while the others of its stage ran beside
-it. The eight-core run was made on commit b6275b7 with `JOBS=4`; the commits after it change only documents
-and comments. The two-core column (`taskset -c 0,1`, so `JOBS=1`) is from commit 3d881c4, before the cluster
-cache tests, the system test and the cache's planted faults joined the run, and has not been measured since.
-The cluster cache tests run inside `make test VARIANT=dmt`, and the system test and the cache's planted faults
-form a stage of their own, which took 153 s on eight cores.
+it. The two-core run (`taskset -c 0,1`, so `JOBS=1`) was made on commit f1eaa7e, and the commits after it
+change only documents. Both two-core runs were made while layout runs used the other cores of the machine, and
+the one on commit 082fc83, beside the gate-level checks as well, took 2,573 s. The eight-core run (`JOBS=4`)
+is from commit b6275b7, before the three memory port tests `mem_read_error_after_exok`, `mem_exok_not_error`
+and `txdat_return_alternation` joined the run, and has not been repeated. The cluster cache tests run inside
+`make test VARIANT=dmt`.
 
-| target | two cores, 3d881c4 | eight cores, b6275b7 |
+| target | two cores, f1eaa7e | eight cores, b6275b7 |
 |---|---|---|
-| make lint | 39 s | 24 s |
-| make elab | 394 s | 284 s |
-| make test VARIANT=dmt (unit testbenches, cluster cache tests, dmt top-level tests) | 1,080 s | 465 s |
-| make top VARIANT=axi | 700 s | 188 s |
-| make test BLOCK=system VARIANT=dmt | | 146 s |
-| make test BLOCK=system VARIANT=axi | | 153 s |
-| make mutants BLOCK=l2 | | 150 s |
-| make formal JOBS=2 | 1,436 s | 443 s |
-| make mutants | 1,474 s | 225 s |
-| make coverage | 1,854 s | 531 s |
-| whole run | 2,934 s (49 minutes) | 1,149 s (19 minutes) |
+| make lint | 23 s | 24 s |
+| make elab | 132 s | 284 s |
+| make test VARIANT=dmt (unit testbenches, cluster cache tests, dmt top-level tests) | 676 s | 465 s |
+| make top VARIANT=axi | 339 s | 188 s |
+| make test BLOCK=system VARIANT=dmt | 151 s | 146 s |
+| make test BLOCK=system VARIANT=axi | 201 s | 153 s |
+| make mutants BLOCK=l2 | 213 s | 150 s |
+| make formal JOBS=2 | 473 s | 443 s |
+| make mutants | 540 s | 225 s |
+| make coverage | 718 s | 531 s |
+| whole run | 1,607 s (27 minutes) | 1,149 s (19 minutes) |
 
 | command | does |
 |---|---|
@@ -110,11 +111,12 @@ form a stage of their own, which took 153 s on eight cores.
 ## Results
 
 This is release 1.0 of the slice. Every feature of the requirements is in the RTL of both variants and is
-exercised by top-level tests of both. The table gives every target beside its measured figure. One target
-is missed and listed in doc/known_issues.rst: the layout of every unit at both corners.
-The full-size synthesis figures are from an earlier revision of the RTL. No known issue is a data corruption or a
-hang. Figures from the top-level testbench are for seeds 1 to 5 of the test named; every other test of
-`make test` runs on seed 1 and the random tests on seeds 1 to 3.
+exercised by top-level tests of both. The table gives every target beside its measured figure. Two targets
+are missed and listed in doc/known_issues.rst: the layout of every unit at both corners, and the timing of the
+whole block at full size, whose synthesis has not been run to the end on the current RTL. Every timing figure
+is at 2,777 ps (360 MHz). No known issue is a data corruption or a hang. Figures from the top-level testbench
+are for seeds 1 to 5 of the test named; every other test of `make test` runs on seed 1 and the random tests on
+seeds 1 to 3.
 
 | figure | target | dmt | axi | make target |
 |---|---|---|---|---|
@@ -126,13 +128,14 @@ hang. Figures from the top-level testbench are for seeds 1 to 5 of the test name
 | other requesters during the exit | at least 70% of their sustained figure | 80 to 81% | 82 to 84% | make test VARIANT=... TEST=domain_exit_under_load |
 | fairness: a retried requester is granted before a second grant to its class | holds | holds in retry_fairness | holds in retry_fairness | make test VARIANT=... TEST=retry_fairness |
 | fairness, proved | holds | proved at 4+2 and 8+4 requesters | | make formal |
-| formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass, 234 s with JOBS=2 | | make formal |
+| formal proofs (hazard, credits, snapshot, pools, entries, fairness, FIFO) | every proof passes | all pass, 473 s on two cores | | make formal |
 | planted faults | 30 rows, each killed or proved equivalent, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | | make mutants |
-| line and branch coverage over both variants | 90% each, every cover point hit | 98.9% lines, 98.2% branches, 87 of 89 cover points (2 listed with reasons) | | make coverage |
-| layout of each unit alone at the reduced sizes | every net routed, no DRC violation, no negative slack at WC and BC | 3 of 8 units pass (rhn_hazard, rhn_cfg, rhn_ingress), the others not yet laid out to the end, missed | not run, missed | make pnr VARIANT=... |
-| gate level at 32 entries and 256 sets, reset from X in Icarus | control outputs known after reset | passes, 327,585 cells | passes, 317,532 cells | make gate VARIANT=... |
-| gate level at 32 entries and 256 sets, smoke test in Verilator | passes | passes, 327,585 cells | passes, 317,532 cells | make gate VARIANT=... |
-| full-size synthesis, slow corner before placement, on an earlier RTL revision | no negative slack at 360 MHz | 405,484 cells, 24 macros, worst slack +941 ps | 387,835 cells, 24 macros, worst slack +956 ps | make synth VARIANT=... |
+| line and branch coverage over both variants | 90% each, every cover point hit | 98.9% lines, 98.4% branches, 89 of 91 cover points (2 listed with reasons) | | make coverage |
+| layout of each unit alone at the reduced sizes, half the period outside each port | every net routed, no DRC violation, no negative slack at WC and BC | 4 of 8 units pass (rhn_hazard, rhn_cfg, rhn_ingress, rhn_mem_dmt), the others not yet laid out to the end, missed | rhn_mem_axi stopped in detailed routing, the other axi units not run, missed | make pnr VARIANT=... |
+| gate level at 32 entries and 256 sets, reset from X in Icarus, on 0f4140d | control outputs known after reset | passes, 326,258 cells | passes, 344,389 cells | make gate VARIANT=... |
+| gate level at 32 entries and 256 sets, smoke test in Verilator, on 0f4140d | passes | passes | passes | make gate VARIANT=... |
+| assembled block at 32 entries and 256 sets, slow corner before placement, on 0f4140d | no negative slack at 360 MHz | worst slack +753.4 ps | worst slack +778.7 ps | make gate VARIANT=... |
+| full-size synthesis, slow corner before placement | no negative slack at 360 MHz | not run to the end on the current RTL, missed | not run on the current RTL, missed | make synth VARIANT=... |
 | rumur message protocol model, two clusters and three clusters without domain exit | no error | 241,306 and 551,869 states | | make model |
 | rumur filter pipeline model | no error | 462,151 states | | make model |
 
@@ -141,12 +144,12 @@ hang. Figures from the top-level testbench are for seeds 1 to 5 of the test name
 `make synth` maps the whole block at full size to ASAP7 cells and RAM macros and times it at the slow corner
 before placement. Only data pins are timed there, because the synchronized reset is one unbuffered net until
 placement. `make synth-units` synthesizes the same design with every unit kept as a module and gives the cell
-count per unit, macros included. Both were last run on an earlier revision of the RTL, with one filter request
-port, 16 memory write slots and per-entry tables of `rhn_flow` at 64 entries whatever `NumEntries` is.
+count per unit, macros included. Neither has been run to the end on the current RTL, and their last figures,
+from an earlier revision with one filter request port, are not given here.
 
 About 30,000 cells route in an hour here, so a layout run is kept under 40,000 cells. The whole block at the
-least tracker size its pools allow (32 entries) and 256 filter sets is still about 320,000 cells
-(`make gate`), so `make pnr` lays out each unit alone, from the same flow configuration and SDC as the whole
+least tracker size its pools allow (32 entries) and 256 filter sets is still 326,258 cells on dmt and 344,389
+on axi (`make gate`), so `make pnr` lays out each unit alone, from the same flow configuration and SDC as the whole
 block. Every size is a parameter value of the shipped RTL.
 
 | unit | layout size | full size |
@@ -173,37 +176,53 @@ placement finds no gap between two macros to put cells in, and the left column i
 both columns face the core. The unit's pins go on the top and bottom edges. Placed by the macro placer with a
 2 µm halo, the macros left narrow gaps, and detailed placement could not legalize 6 cells in them.
 
-A unit meets other units at most of its ports, so each of its ports gets 30% of the period outside the unit, and
-its port delays are taken from the clock's arrival at one of its own flops, as a peer on the same clock tree
-would see it. The whole block keeps 60% outside each registered port and a quarter period on the AXI handshake.
+Every run uses one clock of 2,777 ps (360 MHz). A unit meets other units at most of its ports, and the logic on
+both sides of such a port must fit in one period, so each port of a unit laid out alone gets half the period
+outside the unit. Its port delays are taken from the clock's arrival at one of its own flops, as a peer on the
+same clock tree would see it. A path that enters a unit and leaves it through logic alone (the victim take and
+allocation of `rhn_ingress`, for example) joins the logic of three units in one cycle, so it is left out of the
+unit's timing and is timed in the assembled block, which `make gate` synthesizes at the layout sizes and times at
+the slow corner before placement. The whole block keeps 60% of the period outside each registered port and a
+quarter period on the AXI handshake.
 A run passes when every net is routed, the router reports no DRC violation, and no setup or hold slack is
 negative at the slow (WC) or fast (BC) corner. `syn/check_pnr.py` reads these figures from the flow's reports
-and fails on any of them, or on a report it cannot read. The paths between units and through `rhn_core` are not
-laid out.
+and fails on any of them, or on a report it cannot read. The wires between units and the glue of `rhn_core` are
+not laid out.
+
+Every figure of the table was taken at 2,777 ps with half the period outside each port, on the RTL revision
+named, and the RTL of the units laid out has not changed since.
 
 | unit | size | cells after synthesis | cells after layout | setup slack WC, BC | hold slack WC, BC | DRC violations | unrouted nets | RTL revision | result |
 |---|---|---|---|---|---|---|---|---|---|
-| rhn_hazard | 32 entries | 10,504 | | +806.9 ps, not recorded | +27.1 ps, +18.5 ps | 0 | 0 | before 67ad175 | passes |
-| rhn_cfg | 32 entries, 256 sets | 18,122 | | +471.7 ps, not recorded | +11.7 ps, +13.2 ps | 0 | 0 | before 67ad175 | passes |
-| rhn_ingress | 32 entries | 24,609 | 26,228 | +402.6 ps, +787.6 ps | +19.5 ps, +19.4 ps | 0 | 0 | c9f2a28 | passes |
-| rhn_snoop | 32 entries | 21,525 | | | | | | c9f2a28 | stopped in the third pass of detailed routing with about 1,940 violations left, not finished |
-| rhn_sf_bank | 256 sets | 27,736 with 4 RAM macros | | | | | | 8d60677 | ended in global routing with 24 overflowed tracks between the macros; with 8 µm macro channels it passed global routing and was stopped in detailed routing, not finished |
-| rhn_dbuf | 32 entries | 25,813 with 8 register-file macros | | | | | | 8d60677 | placed with the hand-placed register files, routed globally, stopped in the second pass of detailed routing with 12,352 violations after the first, not finished |
-| rhn_flow | 16 entries | 38,995 | | | | | | | not yet run |
-| rhn_mem_dmt | 16 entries, 16 write slots | 34,120 | | | | | | | not yet run at this size |
-| rhn_mem_axi | 32 entries | 39,355 | | | | | | | not run, see below |
+| rhn_hazard | 32 entries | 10,493 | 10,502 | +317.8 ps, +884.8 ps | +17.9 ps, +13.0 ps | 0 | 0 | c9478e2 | passes |
+| rhn_cfg | 32 entries, 256 sets | 17,219 | 18,146 | +117.5 ps, +782.0 ps | +5.7 ps, +7.1 ps | 0 | 0 | c9478e2 | passes |
+| rhn_ingress | 32 entries | 24,609 | 26,214 | +283.2 ps, +888.6 ps | +37.5 ps, +23.0 ps | 0 | 0 | c9478e2 | passes |
+| rhn_snoop | 32 entries | 21,525 | | | | | | | not run under these constraints |
+| rhn_sf_bank | 256 sets | 27,736 with 4 RAM macros | | | | | | | not run under these constraints |
+| rhn_dbuf | 32 entries | 25,813 with 8 register-file macros | | | | | | | not run under these constraints |
+| rhn_flow | 16 entries | 38,995 | | | | | | | not run |
+| rhn_mem_dmt | 16 entries, 16 write slots | 33,185 | 34,320 | +11.9 ps, +710.3 ps | +29.9 ps, +25.2 ps | 0 | 0 | 0f4140d | passes |
+| rhn_mem_axi | 32 entries, 64 read slots | 66,132 | | | | | | 0f4140d | stopped after the first pass of detailed routing with 20,019 violations, not finished |
 
 Cells after layout include the buffers, clock tree and tie cells that the flow adds, and exclude fill and tap
-cells. `rhn_hazard` and `rhn_cfg` were laid out in the earlier attempt recorded at 67ad175 and not again,
-because their RTL has not changed since. Their setup slack at BC was not recorded then. The RTL revision of each
-other run is the commit it was started on.
+cells. The synthesis counts of the units not run come from earlier synthesis steps of `make pnr` and may differ
+on the current RTL. The run of `rhn_ingress` took 8.4 GB and 54 minutes on three threads, and that of
+`rhn_mem_dmt` 11.9 GB and 46 minutes on four, so at most two units are laid out at a time on the 23 GB project
+machine. `rhn_mem_axi` keeps its 64 read slots at the layout size, because `ReadSlots` is not passed from the
+top, and at 66,132 cells its first pass of detailed routing took over 20 GB, so the run was stopped there. An
+earlier attempt under 30% port budgets and a 2,780 ps clock stopped `rhn_snoop` in detailed routing with about
+1,940 violations left, `rhn_dbuf` in detailed routing with 12,352 violations after the first pass, and
+`rhn_sf_bank` early in detailed routing after its 8 µm macro channels cleared the overflow of global routing.
+None of them finished, so the layout of every unit is a missed target (doc/known_issues.rst, Layout).
 
-Detailed routing of `rhn_ingress` took 8.2 GB and about two hours on two cores of the 23 GB project machine, so
-at most two units are laid out at a time: `rhn_ingress` and `rhn_snoop`, then `rhn_sf_bank` and `rhn_flow`,
-then `rhn_dbuf` and `rhn_mem_dmt`. The axi units have not been laid out. An earlier attempt ran
-every unit side by side, so detailed routing of `rhn_ingress` was killed for lack of memory and most other units
-were stopped after placement or clock tree synthesis. Its setup slack at the last stage each unit reached was
-positive, from +113.8 ps (`rhn_mem_dmt` at 32 entries and 32 write slots, clock tree) to +767.6 ps.
+The assembled block is timed by `make gate`, at 32 entries and 256 sets, after synthesis and before placement,
+with ideal clock and wires. Its worst setup slack at the slow corner covers the paths between units and through
+a unit, which the unit runs leave out.
+
+| block | cells | macros | worst setup slack, WC, before placement | RTL revision |
+|---|---|---|---|---|
+| rhn_top_dmt | 326,258 | 24 | +753.4 ps | 0f4140d |
+| rhn_top_axi | 344,389 | 24 | +778.7 ps | 0f4140d |
 
 `make gate VARIANT=dmt` (or `VARIANT=axi`) synthesizes the whole block at the layout sizes and checks the
 netlist twice. Icarus starts the netlist from X with the ASAP7 cell models and the behavioral RAM models, holds
@@ -250,7 +269,7 @@ been run, and its full-size synthesis misses 360 MHz (doc/known_issues.rst, Clus
 | top-level tests | all pass | 37 tests, every one passes on seeds 1 to 5 except l2_error_log_fields on seeds 2 and 4 | make test BLOCK=l2 SEED=n |
 | pipeline unit tests at 64 and 1,024 sets | all pass | 21 of 21 on seeds 1 to 3 | make unit UNIT=l2_pipe SEED=n |
 | planted faults, the cache's own table | every row killed or proved equivalent, at most 2 waived | see doc/mutants.rst | make mutants BLOCK=l2 |
-| full-size synthesis, slow corner before placement | no negative slack at 360 MHz | 166,359 cells and 97 macros, worst slack −5.21 ns (best −5.02 ns) from the fanout of one registered RXDAT bit, missed | make synth BLOCK=l2 |
+| full-size synthesis, slow corner before placement, on c9478e2 | no negative slack at 360 MHz | 166,359 cells and 97 macros, worst slack −5.21 ns from the fanout of one registered RXDAT bit, missed | make synth BLOCK=l2 |
 | rumur message protocol model, two caches and the home on one line | no error | 785,766 states, 109 s | make model |
 | rumur pipeline model, two lines, one way, one MSHR | no error | 898,754 states, 54 s | make model |
 
