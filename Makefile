@@ -136,12 +136,12 @@ formal-sim-%:
 	echo "  $$proof testbench passed, seed $(SEED)"
 
 # planted faults on one schema build per testbench; fails on an unwaived survivor
-# BLOCK=l2 runs the cluster cache's own table alone
+# BLOCK=l2 runs the cluster cache's own tables alone
 mutants:
 ifeq ($(BLOCK),l2)
-	@mutants/run.sh -b $(BUILD)/mutants_l2 -j $(JOBS) -T mutants/l2_mutants.tsv
+	@mutants/run.sh -b $(BUILD)/mutants_l2 -j $(JOBS) -T mutants/l2_mutants.tsv -T mutants/l2_reported.tsv
 else
-	@mutants/run.sh -b $(BUILD)/mutants -j $(JOBS)
+	@mutants/run.sh -b $(BUILD)/mutants -j $(JOBS) -T mutants/mutants.tsv -T mutants/reported.tsv
 endif
 
 # full-size synthesis with timing before placement, layout at reduced sizes and gate-level checks;

@@ -173,7 +173,9 @@ rewritten so that it keeps its old text unless the simulation was started with
 ``+MUTANT=<id>`` for that row. A row is found by its old text, which must match
 exactly one line of its file once comment and indentation are removed. The line
 number in the table is not used. Each module that holds a row gets an integer
-``mutant_select``, read from the plusarg at time 0 and 0 without it.
+per id prefix (``mutant_select_m`` for the rows ``m01`` upwards), read from the
+plusarg at time 0 and 0 without it, so rows of several tables can sit in one
+file. No prefix begins another, because the plusarg is matched by its prefix.
 
 .. list-table::
    :header-rows: 1
@@ -181,14 +183,14 @@ number in the table is not used. Each module that holds a row gets an integer
    * - Line
      - Schema form (row ``m07``)
    * - ``if (C) begin``
-     - ``if ((mutant_select == 7) ? (C') : (C)) begin``
+     - ``if ((mutant_select_m == 7) ? (C') : (C)) begin``
    * - ``assign a = e;``
-     - ``assign a = (mutant_select == 7) ? (e') : (e);``
+     - ``assign a = (mutant_select_m == 7) ? (e') : (e);``
    * - procedural statement ``s;``
-     - ``if (mutant_select == 7) s'; else s;``
+     - ``if (mutant_select_m == 7) s'; else s;``
    * - any other line, such as a continuation line
      - the smallest operand around the change becomes
-       ``((mutant_select == 7) ? (x') : (x))``
+       ``((mutant_select_m == 7) ? (x') : (x))``
 
 Each testbench named by a row is then built once from the schema copy, with
 ``JOBS`` build jobs. The testbenches are the top-level testbench of each

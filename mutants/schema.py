@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 # usage: mutants/schema.py table source_dir copy_dir [id...]
-#   copy of the RTL in which each row's line takes its new text under +MUTANT=<id> (m<n> for the
-#   home slice, c<n> for the cluster cache); exits 3 when a row's old text does not match exactly
-#   one line, and 1 on any other failure
+#   copy of the RTL in which each row's line takes its new text under +MUTANT=<id> (m<n> and rm<n>
+#   for the home slice, c<n> and rc<n> for the cluster cache); exits 3 when a row's old text does
+#   not match exactly one line, and 1 on any other failure
 
 import re
 import shutil
@@ -18,8 +18,8 @@ def normal(line):
     return line.split("//", 1)[0].strip()
 
 
-def select(number):
-    return f"({SELECT} == {number})"
+def select(prefix, number):
+    return f"({SELECT}_{prefix} == {number})"
 
 
 def balanced(text):
@@ -35,7 +35,7 @@ def balanced(text):
 
 
 # if and else if lines
-def condition(old, new, number):
+def condition(old, new, chosen):
     pattern = re.compile(r"^((?:end\s+)?(?:else\s+)?if\s*\()(.*)(\)(?:\s*begin)?)$")
     old_match = pattern.match(old)
     new_match = pattern.match(new)
@@ -46,21 +46,21 @@ def condition(old, new, number):
     old_cond, new_cond = old_match.group(2), new_match.group(2)
     if not balanced(old_cond) or not balanced(new_cond):
         return None
-    return f"{old_match.group(1)}{select(number)} ? ({new_cond}) : ({old_cond}){old_match.group(3)}"
+    return f"{old_match.group(1)}{chosen} ? ({new_cond}) : ({old_cond}){old_match.group(3)}"
 
 
 # continuous assignment on one line
-def assignment(old, new, number):
+def assignment(old, new, chosen):
     pattern = re.compile(r"^(assign\s+[^=]*[^=!<>]\s*=)(?!=)\s*(.*);$")
     old_match = pattern.match(old)
     new_match = pattern.match(new)
     if not old_match or not new_match or old_match.group(1) != new_match.group(1):
         return None
-    return f"{old_match.group(1)} {select(number)} ? ({new_match.group(2)}) : ({old_match.group(2)});"
+    return f"{old_match.group(1)} {chosen} ? ({new_match.group(2)}) : ({old_match.group(2)});"
 
 
 # procedural statement on one line, case label included
-def statement(old, new, number):
+def statement(old, new, chosen):
     label = re.compile(r"^([A-Za-z_]\w*(?:\s*,\s*[A-Za-z_]\w*)*\s*:\s+)(?!:)")
     target = re.compile(r"^[A-Za-z_][\w.]*(\[[^;]*?\])*(\.[A-Za-z_]\w*(\[[^;]*?\])*)*\s*(<=|=)(?!=)")
     head = ""
@@ -77,11 +77,11 @@ def statement(old, new, number):
         return None
     if re.match(r"^(if|for|else|return|case|assign|begin|end)\b", old):
         return None
-    return f"{head}if {select(number)} {new} else {old}"
+    return f"{head}if {chosen} {new} else {old}"
 
 
 # any other line, such as a continuation line, selects the smallest operand around the change
-def operand(old, new, number):
+def operand(old, new, chosen):
     prefix = 0
     while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
         prefix += 1
@@ -142,12 +142,12 @@ def operand(old, new, number):
     if lead and not lead.endswith((" ", "(")):
         lead += " "
     trail = old[end:]
-    return f"{lead}({select(number)} ? ({new_part}) : ({old_part})){trail}"
+    return f"{lead}({chosen} ? ({new_part}) : ({old_part})){trail}"
 
 
-def schema(old, new, number):
+def schema(old, new, chosen):
     for rule in (condition, assignment, statement, operand):
-        text = rule(old, new, number)
+        text = rule(old, new, chosen)
         if text is not None:
             return rule.__name__, text
     return None, None
@@ -195,12 +195,7 @@ def main():
         by_file.setdefault(row["file"], []).append(row)
 
     for name, file_rows in sorted(by_file.items()):
-        # the select reads one plusarg, so the rows of a file must share their prefix
-        prefixes = {re.match(r"^[a-z]*", row["id"]).group(0) for row in file_rows}
-        if len(prefixes) != 1:
-            print(f"schema: rows of more than one table in {name}", file=sys.stderr)
-            return 1
-        prefix = prefixes.pop()
+        # each table reads its own plusarg, and no prefix starts another, so tables may share a file
         path = copy / Path(name).relative_to("rtl")
         if not path.exists():
             for row in file_rows:
@@ -208,33 +203,36 @@ def main():
             gone = True
             continue
         lines = path.read_text().splitlines()
-        changed = False
+        prefixes = set()
         for row in file_rows:
+            prefix = re.match(r"^[a-z]*", row["id"]).group(0)
             number = int(row["id"][len(prefix):])
             found = [i for i, line in enumerate(lines) if normal(line) == row["old"]]
             if len(found) != 1:
                 print(f"{row['id']} GONE old text found {len(found)} times in {name}")
                 gone = True
                 continue
-            rule, text = schema(row["old"], row["new"], number)
+            rule, text = schema(row["old"], row["new"], select(prefix, number))
             if text is None:
                 print(f"{row['id']} GONE no selectable form for the new text")
                 gone = True
                 continue
             indent = re.match(r"^\s*", lines[found[0]]).group(0)
             lines[found[0]] = indent + text
-            changed = True
+            prefixes.add(prefix)
             print(f"{row['id']} {rule} {name}:{found[0] + 1}")
-        if changed:
+        if prefixes:
             at = declare(lines)
             if at is None:
                 print(f"schema: no module port list in {name}", file=sys.stderr)
                 return 1
-            lines[at:at] = [
-                "",
-                f"  int unsigned {SELECT};",
-                f"  initial if (!$value$plusargs(\"MUTANT={prefix}%d\", {SELECT})) {SELECT} = 0;",
-            ]
+            declarations = [""]
+            for prefix in sorted(prefixes):
+                declarations += [
+                    f"  int unsigned {SELECT}_{prefix};",
+                    f"  initial if (!$value$plusargs(\"MUTANT={prefix}%d\", {SELECT}_{prefix})) {SELECT}_{prefix} = 0;",
+                ]
+            lines[at:at] = declarations
             path.write_text("\n".join(lines) + "\n")
     return 3 if gone else 0
 
