@@ -559,6 +559,37 @@ and fails when one of them is lower than it needs.
        two high set bits. The 36 hits must be answered within 46 cycles of
        the first, one response a cycle.
      - Performance (hits to distinct sets), Requests meeting on one line
+   * - l2_request_meets_writeback_free
+     - Eight dirty lines fill one set, chosen by the seed. In each run a
+       full-line Store misses in the set and sends one of them to the
+       buffer, whose answer the home holds, and once nothing else is live a
+       Load or partial Store to that line follows. The entry is then freed
+       at a point that moves by one cycle per run over 41 runs: by
+       CompDBIDResp, by the TXDAT credit that the second CopyBackWrData beat
+       waits for (the cache holds one TXDAT credit at a time in this test),
+       or by Comp with NDERR. Each way is run with a Load and with a Store,
+       246 runs in all. The request must not be answered before the entry is
+       freed and must be answered within 300 cycles after it. A Load whose
+       entry sent its CopyBackWrData must return the line as the model held
+       it before the miss. The offsets from the request being taken to the
+       free are printed. They must reach from 1 to 24 cycles, and every
+       offset between must be visited when the testbench times the free
+       (credit and Comp). A Load leaves the line clean, so a full-line Store
+       dirties it again before the next run.
+     - Requests meeting on one line (a request and its line in the
+       writeback buffer), Writebacks and evictions, Error completions
+   * - l2_hits_beside_loads_parked_on_writeback
+     - The groups, stream and bound of l2_hits_beside_parked_loads, but each
+       parked Load waits on a WriteBackFull. Eight full-line Stores fill
+       every parked set, then a ninth sends one of its dirty lines to the
+       buffer, and the home holds the CompDBIDResp for 4,000 cycles. The
+       stream's Loads go to those lines. The 36 hits must be answered within
+       46 cycles of the first, and after them all twelve Loads must still be
+       unanswered with twelve buffer entries live. A parked request that
+       took pipeline passes would slow the hits, which
+       l2_request_meets_writeback_free does not see.
+     - Performance (hits to distinct sets), Requests meeting on one line
+       (a request and its line in the writeback buffer)
    * - l2_repeated_retry_to_writeback
      - Loads and Stores to 16 lines of one set, so that most misses evict.
        Every WriteBackFull and Evict gets a RetryAck, a second RetryAck two
@@ -677,6 +708,16 @@ l2_hits_beside_parked_loads, l2_repeated_retry_to_writeback and
 l2_link_down_at_first_idle were added later and were run on seeds 1 to 5 on
 the 64-set build. All three passed on every seed, and the hits beside parked
 Loads were answered over 46 cycles on each.
+
+l2_request_meets_writeback_free and l2_hits_beside_loads_parked_on_writeback
+were added later and were run on seeds 1 to 5 on the 64-set build. Both
+passed on every seed. The sweep timings do not depend on the seed. The
+request met the live entry in 33 of 41 runs freed by credit, at offsets 1 to
+33, in 35 freed by CompDBIDResp, at offsets 1 to 35, and in 36 freed by
+Comp, at offsets 1 to 36. Every offset was visited once, except that a
+partial Store freed by CompDBIDResp gave 34 distinct offsets over its 35
+runs. The hits beside the Loads parked on the buffer were answered over 46
+cycles on each seed.
 
 .. list-table::
    :header-rows: 1

@@ -294,7 +294,8 @@ module rhn_l2_tb;
         bus.cb.txrsp_crd <= 1'b1;
         txrsp_held++;
       end
-      if (txdat_held < TxCredits && rng.chance(knobs.tx_credit_pct)) begin
+      if (txdat_held < knobs.txdat_credit_limit && cycle + 1 >= knobs.txdat_credit_from &&
+          rng.chance(knobs.tx_credit_pct)) begin
         bus.cb.txdat_crd <= 1'b1;
         txdat_held++;
       end
@@ -554,6 +555,313 @@ module rhn_l2_tb;
     while ((cluster.script.size() != 0 || window_responses < hits_expected) && cycle - start < Watchdog) cycle_once();
     window_open = 0;
     hit_span = window_last - window_first;
+    cluster.scripted = 0;
+  endtask
+
+  import "DPI-C" function int rhn_l2_dpi_line_data(input longint line, output bit [511:0] data);
+
+  localparam int FreeByCompDbid = 0;
+  localparam int FreeByCredit = 1;
+  localparam int FreeByErrorComp = 2;
+  localparam int FreeSweepRuns = 41;
+  localparam int FreeAnswerBound = 300;
+  localparam int FreeOffsetsNeeded = 24;
+  localparam int AnswerHeld = 1000000;
+
+  // one cycle, noting a WriteBackFull or Evict that left in it
+  task automatic cycle_noting_victim(inout longint victim, inout int victim_txn);
+    cycle_once();
+    if (bus.cb.txreq_valid && bus.cb.txreq_flit.opcode inside {ReqWriteBackFull, ReqEvict}) begin
+      if (bus.cb.txreq_flit.opcode == ReqEvict)
+        fail($sformatf("Evict of line %h, where every valid line of the set is dirty",
+                       bus.cb.txreq_flit.addr >> 6));
+      else if (victim >= 0)
+        fail($sformatf("second WriteBackFull (line %h) where one was expected", bus.cb.txreq_flit.addr >> 6));
+      victim = longint'(bus.cb.txreq_flit.addr) >> 6;
+      victim_txn = int'(bus.cb.txreq_flit.txn_id);
+    end
+  endtask
+
+  // a Store misses in a set of dirty lines and sends one to the buffer, then a request to that line meets the entry,
+  // which is freed a number of cycles later set by delay
+  task automatic meet_writeback_free(int path, bit store, int delay, int set, inout int next_tag,
+                                     output bit usable, output bit met, output int offset);
+    longint fill_line = longint'(next_tag) * longint'(NumSets) + longint'(set);
+    line_data_t array_lines[longint];
+    bit [511:0] data;
+    longint victim = -1;
+    int victim_txn = 0;
+    int dbid = -1;
+    int answers_moved = 0;
+    int beats = 0;
+    longint request_at, freed = -1, taken = -1, start;
+    l2_req_t req;
+    usable = 0;
+    met = 0;
+    offset = 0;
+    next_tag++;
+
+    // the set as it is before one of its lines leaves
+    for (int tag = 1; tag < next_tag; tag++) begin
+      longint line = longint'(tag) * longint'(NumSets) + longint'(set);
+      if (rhn_l2_dpi_line_data(line, data) != 0) array_lines[line] = data;
+    end
+
+    knobs.wb_delay_min = AnswerHeld;
+    knobs.wb_delay_max = AnswerHeld;
+    knobs.wb_error_pct = path == FreeByErrorComp ? 100 : 0;
+    req = load_of(1, fill_line);
+    req.op = L2OpStore;
+    req.be = '1;
+    req.data = rng.line();
+    timed_req.push_back(req);
+    timed_at.push_back(cycle + 2);
+    start = cycle;
+    while (victim < 0 && cycle - start < 200) cycle_noting_victim(victim, victim_txn);
+    knobs.wb_delay_min = 6;
+    knobs.wb_delay_max = 6;
+    knobs.wb_error_pct = 0;
+    if (victim < 0) begin
+      fail($sformatf("Store to line %h in a full set sent no WriteBackFull", fill_line));
+      return;
+    end
+
+    // the fill and its CompAck go first, so the buffer entry is all that is live when the request comes
+    start = cycle;
+    while ((req_on || timed_req.size() != 0 || rhn_l2_dpi_slots_live() != 0 || rhn_l2_dpi_mshrs_live() != 0) &&
+           cycle - start < 2000)
+      cycle_noting_victim(victim, victim_txn);
+    repeat (4) cycle_noting_victim(victim, victim_txn);
+    if (rhn_l2_dpi_wb_live() != 1) begin
+      fail($sformatf("%0d buffer entries live before the request, one expected", rhn_l2_dpi_wb_live()));
+      return;
+    end
+
+    // a flit due in cycle t is on the port in t + 1, and a TXDAT credit on the port in t carries a beat from t + 3
+    request_at = cycle + 20;
+    foreach (home.rsp_out[i])
+      if (int'(home.rsp_out[i].flit.txn_id) == victim_txn) begin
+        dbid = int'(home.rsp_out[i].flit.dbid);
+        answers_moved++;
+        case (path)
+          FreeByCompDbid: home.rsp_out[i].due = request_at + longint'(delay) - 15;
+          FreeByErrorComp: home.rsp_out[i].due = request_at + longint'(delay) - 5;
+          default: home.rsp_out[i].due = cycle + 1;
+        endcase
+      end
+    if (answers_moved != 1) begin
+      fail($sformatf("the home holds %0d answers to the WriteBackFull of line %h", answers_moved, victim));
+      return;
+    end
+    if (path == FreeByCredit) knobs.txdat_credit_from = request_at + longint'(delay) - 10;
+
+    req = load_of(2, victim);
+    if (store) begin
+      req.op = L2OpStore;
+      req.be = {rng.next(), rng.next()};
+      req.data = rng.line();
+    end
+    timed_req.push_back(req);
+    timed_at.push_back(request_at);
+    taken_log[2].delete();
+
+    // the entry is freed when its second CopyBackWrData beat leaves, or when its error Comp arrives
+    forever begin
+      cycle_once();
+      if (taken_log[2].size() != 0) taken = taken_log[2][0];
+      if (freed < 0 && path != FreeByErrorComp && bus.cb.txdat_valid &&
+          bus.cb.txdat_flit.opcode == DatCopyBackWrData && int'(bus.cb.txdat_flit.txn_id) == dbid && ++beats == 2)
+        freed = cycle;
+      if (freed < 0 && path == FreeByErrorComp && rxrsp_on && int'(rxrsp_now.txn_id) == victim_txn) freed = cycle + 1;
+      if (bus.cb.rsp_valid && bus.cb.rsp.id == 2) begin
+        if (freed < 0 || freed > cycle) begin
+          fail($sformatf("request to line %h answered while the buffer entry of the line is live", victim));
+          return;
+        end
+        if (!store && path != FreeByErrorComp && array_lines.exists(victim) &&
+            bus.cb.rsp.data != array_lines[victim])
+          fail($sformatf("Load of line %h after its WriteBackFull does not return the line as it left the array",
+                         victim));
+        break;
+      end
+      if (freed < 0 && cycle > request_at + 200) begin
+        fail($sformatf("buffer entry of line %h not freed within 200 cycles of the request", victim));
+        return;
+      end
+      if (freed >= 0 && cycle > (freed > request_at ? freed : request_at) + longint'(FreeAnswerBound)) begin
+        fail($sformatf("%s to line %h, taken in cycle %0d, not answered within %0d cycles of its buffer entry %s",
+                       store ? "Store" : "Load", victim, taken, FreeAnswerBound,
+                       $sformatf("being freed in cycle %0d, so it was never woken", freed)));
+        return;
+      end
+    end
+    knobs.txdat_credit_from = 0;
+    offset = int'(freed - taken);
+    met = freed > taken;
+
+    // a Load leaves the line clean, and a later eviction must find it dirty
+    if (!store) begin
+      req = load_of(3, victim);
+      req.op = L2OpStore;
+      req.be = '1;
+      req.data = rng.line();
+      timed_req.push_back(req);
+      timed_at.push_back(cycle + 2);
+    end
+    settle(2);
+    usable = rhn_l2_dpi_live() == 0 && home.idle() && failures == 0;
+  endtask
+
+  // the sweep runs each way of freeing the entry with a Load and with a partial Store, one delay at a time
+  task automatic request_meets_writeback_free();
+    int set = rng.range(0, NumSets - 1);
+    int next_tag = 1;
+    int runs = 0;
+    string path_names[3] = '{"CompDBIDResp", "TXDAT credit", "error Comp"};
+    int paths[3] = '{FreeByCredit, FreeByCompDbid, FreeByErrorComp};
+
+    // eight dirty lines fill the set
+    for (int way = 0; way < L2NumWays; way++) begin
+      l2_req_t req = load_of(10 + way, longint'(next_tag) * longint'(NumSets) + longint'(set));
+      req.op = L2OpStore;
+      req.be = '1;
+      req.data = rng.line();
+      timed_req.push_back(req);
+      timed_at.push_back(cycle + 2 + longint'(way));
+      next_tag++;
+    end
+    settle(2);
+
+    foreach (paths[p]) begin
+      for (int op = 0; op < 2; op++) begin
+        bit store = op == 1;
+        bit seen[int];
+        int met_runs = 0;
+        int low = 1 << 30, high = -(1 << 30);
+        bit usable = 1;
+        for (int delay = 0; delay < FreeSweepRuns && usable; delay++) begin
+          bit met;
+          int offset;
+          meet_writeback_free(paths[p], store, delay, set, next_tag, usable, met, offset);
+          if (!usable) break;
+          runs++;
+          if (!met) continue;
+          met_runs++;
+          seen[offset] = 1;
+          if (offset < low) low = offset;
+          if (offset > high) high = offset;
+        end
+        if (!usable) begin
+          $display("l2_request_meets_writeback_free: sweep stopped at %s, %s", path_names[paths[p]],
+                   store ? "Store" : "Load");
+          return;
+        end
+        $display("l2_request_meets_writeback_free: freed by %s, %s: %0d runs met the entry, %0d offsets %s",
+                 path_names[paths[p]], store ? "Store" : "Load", met_runs, seen.size(),
+                 $sformatf("from %0d to %0d cycles after the request was taken", low, high));
+        if (low > 1 || high < FreeOffsetsNeeded)
+          fail($sformatf("freed by %s, %s: the runs met the entry %0d to %0d cycles after the request, 1 to %0d needed",
+                         path_names[paths[p]], store ? "Store" : "Load", low, high, FreeOffsetsNeeded));
+
+        // only the CompDBIDResp path leaves the free to the cache, whose buffer send can wait behind the request
+        if (paths[p] != FreeByCompDbid)
+          for (int offset = 1; offset <= FreeOffsetsNeeded; offset++)
+            if (!seen.exists(offset))
+              fail($sformatf("freed by %s, %s: no run freed the entry %0d cycles after the request was taken",
+                             path_names[paths[p]], store ? "Store" : "Load", offset));
+      end
+      knobs.txdat_credit_limit = TxCredits;
+    end
+    $display("l2_request_meets_writeback_free: %0d runs", runs);
+  endtask
+
+  int parked_unanswered, entries_held;
+
+  // as hits_beside_parked_loads, but each parked Load meets a WriteBackFull whose CompDBIDResp the home holds for
+  // 4,000 cycles: eight dirty lines fill every parked set, and a ninth Store sends one of them to the buffer
+  task automatic hits_beside_loads_parked_on_writeback();
+    localparam int Groups = 12;
+    int parked_sets[$];
+    bit used[int];
+    longint victims[int];
+    longint lines[$];
+    longint start;
+    for (int set = 0; set < NumSets && parked_sets.size() < Groups; set++) begin
+      int group_sets[4] = '{set, set ^ 'h21, set ^ 'h04, set ^ 'h12};
+      bit free = 1;
+      foreach (group_sets[i]) if (used.exists(group_sets[i])) free = 0;
+      if (!free) continue;
+      foreach (group_sets[i]) used[group_sets[i]] = 1;
+      parked_sets.push_back(set);
+    end
+
+    cluster.scripted = 1;
+    for (int set = 0; set < NumSets; set++) begin
+      l2_req_t req = '0;
+      req.op = L2OpLoad;
+      req.addr = line_addr_t'(longint'(NumSets) + longint'(set));
+      if (!(set inside {parked_sets})) cluster.script.push_back(req);
+    end
+    for (int tag = 1; tag <= L2NumWays + 1; tag++) begin
+      if (tag == L2NumWays + 1) begin
+        start = cycle;
+        while ((cluster.script.size() != 0 || rhn_l2_dpi_live() != 0) && cycle - start < Watchdog) cycle_once();
+        knobs.wb_delay_min = 4000;
+        knobs.wb_delay_max = 4000;
+      end
+      foreach (parked_sets[group]) begin
+        l2_req_t req = '0;
+        req.op = L2OpStore;
+        req.addr = line_addr_t'(longint'(tag) * longint'(NumSets) + longint'(parked_sets[group]));
+        req.be = '1;
+        req.data = rng.line();
+        cluster.script.push_back(req);
+      end
+    end
+
+    // the ninth Stores complete, and their victims stay in the buffer
+    start = cycle;
+    while ((cluster.script.size() != 0 || rhn_l2_dpi_slots_live() != 0 || rhn_l2_dpi_mshrs_live() != 0) &&
+           cycle - start < Watchdog) begin
+      cycle_once();
+      if (bus.cb.txreq_valid && bus.cb.txreq_flit.opcode inside {ReqWriteBackFull, ReqEvict}) begin
+        longint line = longint'(bus.cb.txreq_flit.addr) >> 6;
+        if (bus.cb.txreq_flit.opcode == ReqEvict) fail($sformatf("Evict of line %h from a set of dirty lines", line));
+        else victims[int'(line % longint'(NumSets))] = line;
+      end
+    end
+    knobs.wb_delay_min = -1;
+    knobs.wb_delay_max = -1;
+    if (victims.size() != Groups || rhn_l2_dpi_wb_live() != Groups) begin
+      fail($sformatf("%0d lines sent WriteBackFull and %0d buffer entries are live, %0d expected", victims.size(),
+                     rhn_l2_dpi_wb_live(), Groups));
+      cluster.scripted = 0;
+      return;
+    end
+    repeat (8) cycle_once();
+
+    foreach (parked_sets[group]) begin
+      int parked = parked_sets[group];
+      lines.push_back(victims[parked]);
+      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h21));
+      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h04));
+      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h12));
+    end
+    hits_expected = 3 * Groups;
+    foreach (lines[i]) begin
+      l2_req_t req = '0;
+      req.op = L2OpLoad;
+      req.addr = line_addr_t'(lines[i]);
+      cluster.script.push_back(req);
+    end
+    window_responses = 0;
+    window_open = 1;
+    start = cycle;
+    while ((cluster.script.size() != 0 || window_responses < hits_expected) && cycle - start < Watchdog) cycle_once();
+    window_open = 0;
+    hit_span = window_last - window_first;
+    parked_unanswered = rhn_l2_dpi_slots_live();
+    entries_held = rhn_l2_dpi_wb_live();
     cluster.scripted = 0;
   endtask
 
@@ -854,6 +1162,19 @@ module rhn_l2_tb;
           fail($sformatf("hits answered over %0d cycles, one request a cycle gives %0d", hit_span,
                          4 * hits_expected / 3 - 2));
       end
+      "l2_hits_beside_loads_parked_on_writeback": begin
+        $display("l2_hits_beside_loads_parked_on_writeback: %0d hits answered over %0d cycles, %s",
+                 window_responses, hit_span,
+                 $sformatf("%0d Loads still parked on %0d buffer entries", parked_unanswered, entries_held));
+        if (window_responses != hits_expected)
+          fail($sformatf("%0d responses in the window, %0d hits expected", window_responses, hits_expected));
+        if (parked_unanswered != hits_expected / 3 || entries_held != hits_expected / 3)
+          fail($sformatf("%0d Loads unanswered and %0d buffer entries live after the hits, %0d of each expected",
+                         parked_unanswered, entries_held, hits_expected / 3));
+        if (hit_span > longint'(4 * hits_expected / 3 - 2))
+          fail($sformatf("hits answered over %0d cycles, one request a cycle gives %0d", hit_span,
+                         4 * hits_expected / 3 - 2));
+      end
       "l2_flush_full": begin
         $display("l2_flush_full: %0d cycles", flush_cycles);
         if (flush_cycles > longint'(FlushCyclesMax)) fail("flush slower than target");
@@ -885,6 +1206,8 @@ module rhn_l2_tb;
     if (test_name == "l2_hit_under_miss") measure_hit_under_miss();
     if (test_name == "l2_id_reuse_at_response") reuse_ids_at_response();
     if (test_name == "l2_hits_beside_parked_loads") hits_beside_parked_loads();
+    if (test_name == "l2_request_meets_writeback_free") request_meets_writeback_free();
+    if (test_name == "l2_hits_beside_loads_parked_on_writeback") hits_beside_loads_parked_on_writeback();
     while (cluster.issued < knobs.requests && cycle < Watchdog * 4) begin
       cycle_once();
       if (knobs.error_round > 0 && cluster.issued >= next_error_round) begin

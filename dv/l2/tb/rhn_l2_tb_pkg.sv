@@ -171,6 +171,9 @@ package rhn_l2_tb_pkg;
     int delay_max = 40;
     int beat_spread = 3;
     int tx_credit_pct = 80;
+    // TXDAT credits the cache may hold, and the first cycle a TXDAT credit may be given
+    int txdat_credit_limit = 15;
+    longint txdat_credit_from = 0;
     int request_gap_pct = 30;
     int flush_at = -1;
     int resets = 0;
@@ -964,6 +967,38 @@ package rhn_l2_tb_pkg;
         knobs.need[EvWbRetriedWait] = 1;
         knobs.need[EvSnoopWb] = 1;
         knobs.need[EvSnoopWbRetried] = 1;
+      end
+      // every answer on the port at a planned cycle, and the cache holding one TXDAT credit at a time
+      "l2_request_meets_writeback_free": begin
+        knobs.requests = 0;
+        knobs.retry_pct = 0;
+        knobs.retry_wb_pct = 0;
+        knobs.error_pct = 0;
+        knobs.wb_error_pct = 0;
+        knobs.agent_per_mille = 0;
+        knobs.rogue_per_mille = 0;
+        knobs.separate_pct = 0;
+        knobs.direct_pct = 0;
+        knobs.forward_pct = 0;
+        knobs.beat_spread = 0;
+        knobs.delay_min = 4;
+        knobs.delay_max = 4;
+        knobs.wb_delay_min = 6;
+        knobs.wb_delay_max = 6;
+        knobs.tx_credit_pct = 100;
+        knobs.txdat_credit_limit = 1;
+      end
+      "l2_hits_beside_loads_parked_on_writeback": begin
+        knobs.requests = 0;
+        knobs.retry_pct = 0;
+        knobs.retry_wb_pct = 0;
+        knobs.error_pct = 0;
+        knobs.wb_error_pct = 0;
+        knobs.agent_per_mille = 0;
+        knobs.rogue_per_mille = 0;
+        knobs.tx_credit_pct = 100;
+        knobs.delay_min = 4;
+        knobs.delay_max = 10;
       end
       "l2_clean_shared_dirty_gives_up_line": begin
         knobs.tags = 4;

@@ -13,6 +13,7 @@ MODELS_F := dv/models/models.f
 
 TESTS := l2_register_reset_values l2_random l2_completion_paths l2_snoop_any_time l2_errors l2_reset_traffic l2_first_cycle_after_reset \
          l2_load_parks_on_retried_writeback l2_clean_shared_dirty_gives_up_line l2_grant_before_retry_ack \
+         l2_request_meets_writeback_free l2_hits_beside_loads_parked_on_writeback \
          l2_snoop_after_compack_before_fill l2_flush_waits_for_outstanding_miss l2_mru_loses_copy_keeps_way \
          l2_clean_shared_comp_overtaken_by_snoop l2_store_after_snp_clean_shared \
          l2_hit_latency l2_hit_rate l2_partial_store_rate l2_hit_under_miss l2_miss_latency l2_miss_stream \
