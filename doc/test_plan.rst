@@ -211,8 +211,8 @@ memory backpressure and ``+AXI_WDATA_FIRST=0|1`` the W-first mode.
 ``dv/tb/tb.mk`` lists the tests of one variant only with their reasons
 (``read_dmt``, ``read_dmt_sep``, ``dmt_read_then_snoop_before_data``,
 ``mem_read_error_after_exok`` and ``mem_exok_not_error`` on dmt,
-``axi_mem_errors``, ``axi_wdata_first``, ``axi_read_error_retired`` and
-``txdat_return_alternation`` on axi).
+``axi_mem_errors``, ``axi_wdata_first``, ``axi_read_error_retired``,
+``txdat_return_alternation`` and ``axi_unexpected_b`` on axi).
 
 Tests
 -----
@@ -287,6 +287,22 @@ Tests
        The error log holds code 9 with the requester, its TxnID and the read
        slot, or code 10 with node 0, 128 + AWID and the entry.
      - read and write errors of the AXI port
+   * - axi_unexpected_b
+     - B responses offered by the AXI memory on their own, each once with
+       BRESP OKAY and once with SLVERR (axi only). On an idle slice the BID
+       is 32, 77 or 127 (no write slot, the last the largest ID the port
+       carries), or names a free write slot (the slot of a write that has
+       completed, 0, 13 and 31). A WriteNoSnpFull and a ReadNoSnp that
+       follow must log nothing. Then four WriteNoSnpFull have WREADY held
+       low after none or one of their W beats, and the B names the AWID of
+       the write once its AW handshake is done. Every such B must be taken
+       and logged as code 7 with node 0, 128 + BID and BID[5:0], with
+       OVERFLOW clear, and the log is cleared after each. The held write
+       then completes through its own B with nothing more logged, the
+       requester sees an OK completion, memory holds the data written, and
+       a ReadNoSnp returns it.
+     - B response for no write slot, a free slot and a slot with W beats
+       to send
    * - axi_write_order
      - A writeback whose memory write is held back 300 cycles, then a
        WriteNoSnpPtl, WriteUniquePtl or WriteNoSnpFull to its line while other

@@ -112,6 +112,15 @@
     bit inject_driven;
     int injected_taken;
 
+    // B response injected with a chosen ID and BRESP, the AWID of the last write recorded, and the W beats
+    // still to be taken before WREADY is held low (-1 for no limit)
+    int inject_bid;
+    logic [1:0] inject_bresp;
+    bit inject_b_driven;
+    int injected_b_taken;
+    int last_write_id;
+    int w_beat_budget;
+
     // injected errors: next read (on one beat) and next write, SLVERR or DECERR
     logic [1:0] read_error_resp;
     int read_error_beat;
@@ -139,6 +148,10 @@
       last_read_error_id = -1;
       last_write_error_id = -1;
       inject_rid = -1;
+      inject_bid = -1;
+      inject_bresp = AxiOkay;
+      last_write_id = -1;
+      w_beat_budget = -1;
       // WREADY draws from a generator of its own in the wdata_first mode
       wready_rng = new(int'(env.rng.state ^ (env.rng.state >> 32)) ^ 32'h6a09_e667);
       if (axi_backpressure) random_backpressure();
@@ -272,6 +285,7 @@
         write.la = longint'(in.awaddr >> 6);
         write.aw_taken = out.awready;
         writes.push_back(write);
+        last_write_id = int'(in.awid);
         note(MemWriteIssued, write.la);
         rhn_dpi_sn_req(env.sub_nid, env.home_nid, 128 + int'(in.awid), int'(SnReqWriteNoSnpPtl), write.la, 0, 0, 0, 0,
                        0);
@@ -296,12 +310,18 @@
         else if (!writes[data_waiting()].aw_taken) early_beats++;
         w_stream_beat ^= 1;
         w_beats.push_back(beat);
+        if (w_beat_budget > 0) w_beat_budget--;
         moved = 1;
       end
       bind_write_data();
 
-      // write response
-      if (out.bvalid && in.bready) begin
+      // write response, where an injected one is kept from the model
+      if (out.bvalid && in.bready && inject_b_driven) begin
+        inject_b_driven = 0;
+        inject_bid = -1;
+        injected_b_taken++;
+        moved = 1;
+      end else if (out.bvalid && in.bready) begin
         foreach (writes[i])
           if (writes[i].id == out.bid && writes[i].applied) begin
             rhn_dpi_sn_rsp(env.home_nid, env.sub_nid, 128 + int'(out.bid), int'(SnRspComp),
@@ -359,6 +379,7 @@
       // the model names write data by write slot, so no beat is taken before its AW is offered
       if (wdata_first) out.wready = beats_needed() > 0 && wready_rng.chance(w_ready_percent);
       else out.wready = data_waiting() >= 0 && env.rng.chance(w_ready_percent);
+      if (w_beat_budget == 0) out.wready = 0;
 
       // a write takes effect when its response is first offered, in any order across IDs
       if (!out.bvalid || b_taken) begin
@@ -366,7 +387,12 @@
         out.bvalid = 0;
         foreach (writes[i])
           if (writes[i].beats == 2 && writes[i].aw_taken && env.cycle >= writes[i].due) ready.push_back(i);
-        if (ready.size() > 0 && env.rng.chance(b_valid_percent)) begin
+        if (inject_bid >= 0) begin
+          out.bvalid = 1;
+          out.bid = axi_id_t'(inject_bid);
+          out.bresp = inject_bresp;
+          inject_b_driven = 1;
+        end else if (ready.size() > 0 && env.rng.chance(b_valid_percent)) begin
           int index = ready[env.rng.range(0, ready.size() - 1)];
           line_data_t value = read_line(writes[index].la);
           for (int i = 0; i < 64; i++) if (writes[index].mask[i]) value[8*i+:8] = writes[index].value[8*i+:8];
@@ -410,7 +436,8 @@
     endfunction
 
     virtual function bit idle();
-      return reads.size() == 0 && writes.size() == 0 && w_beats.size() == 0 && inject_rid < 0;
+      return reads.size() == 0 && writes.size() == 0 && w_beats.size() == 0 && inject_rid < 0 &&
+             inject_bid < 0;
     endfunction
 
     virtual function int reads_outstanding();

@@ -1565,6 +1565,7 @@ bit known_tests[string];
 `rhn_tb_test(test_mem_read_error_after_exok, '{"mem_read_error_after_exok"})
 `rhn_tb_test(test_mem_exok_not_error, '{"mem_exok_not_error"})
 `rhn_tb_test(test_txdat_return_alternation, '{"txdat_return_alternation"})
+`rhn_tb_test(test_axi_unexpected_b, '{"axi_unexpected_b"})
 
 task automatic run_test();
   if (!known_tests.exists(test_name)) begin

@@ -172,3 +172,102 @@ task automatic test_mem_exok_not_error();
   if (memory.comp_errs.size() != 0 || memory.receipt_errs.size() != 0 || memory.read_plans.size() != 0)
     fail("a planned RespErr was never sent");
 endtask
+
+// the log must be empty, and is cleared if it is not so that the next check starts clean
+task automatic expect_log_empty(string what);
+  logic [31:0] status;
+  logic [31:0] info;
+  apb_read(RegErrStatus, status);
+  if (status[0]) begin
+    apb_read(RegErrInfo, info);
+    fail($sformatf("%s: code %0d node %0d txn %0d entry %0d logged, expected none", what, status[7:4], info[6:0],
+                   info[15:8], info[21:16]));
+    apb_write(RegErrStatus, 32'h3);
+  end
+endtask
+
+// one B response offered with the given BID and BRESP, which must be dropped and logged as an unexpected response
+task automatic unexpected_b(int bid, logic [1:0] bresp, string what);
+  longint start = cycle;
+  int taken = env.axi.injected_b_taken;
+  string name = $sformatf("%s, BID %0d BRESP %0d", what, bid, bresp);
+  env.axi.inject_bresp = bresp;
+  env.axi.inject_bid = bid;
+  while (env.axi.injected_b_taken == taken && cycle - start < 200) @(posedge clk);
+  if (env.axi.injected_b_taken == taken) begin
+    fail($sformatf("%s: BREADY never rose for the B response", name));
+    return;
+  end
+  expect_error(7, int'(MemoryNodeId), 128 + bid, bid % 64, name);
+endtask
+
+// B responses whose BID is no write slot, names a write slot with no write outstanding, or names the slot of a
+// write that still holds W beats back, each with BRESP OKAY and SLVERR
+task automatic test_axi_unexpected_b();
+  logic [1:0] codes[2] = '{AxiOkay, AxiSlvErr};
+  int beyond[3] = '{AxiWriteSlots, 77, (1 << AxiIdWidth) - 1};
+  int edge_slots[3] = '{0, 13, AxiWriteSlots - 1};
+  int idle_slots[$];
+  set_config(AllRequesters, 0);
+
+  // one write first, so that its slot has been used and freed
+  request_wait(16, ReqWriteNoSnpFull, line_of(1200), 0, env.rng.line(), AllBytes);
+  wait_quiet();
+  idle_slots.push_back(env.axi.last_write_id);
+  foreach (edge_slots[i]) if (edge_slots[i] != env.axi.last_write_id) idle_slots.push_back(edge_slots[i]);
+
+  // IDs of no write slot, idle slice
+  foreach (beyond[i])
+    foreach (codes[k]) unexpected_b(beyond[i], codes[k], "BID beyond the write slots");
+
+  // write slots with no write outstanding, idle slice
+  foreach (idle_slots[i])
+    foreach (codes[k]) unexpected_b(idle_slots[i], codes[k], "BID of a free write slot");
+  expect_log_empty("after the free-slot B responses");
+  request_wait(17, ReqWriteNoSnpFull, line_of(1201), 0, env.rng.line(), AllBytes);
+  request_wait(17, ReqReadNoSnp, line_of(1201));
+  wait_quiet();
+  expect_log_empty("write after the free-slot B responses");
+
+  // a write past its AW handshake with no W beat or one W beat taken
+  for (int round = 0; round < 4; round++) begin
+    longint la = line_of(1202 + round);
+    int writer = 16 + round;
+    int held_beats = round / 2;
+    line_data_t value = env.rng.line();
+    string what = $sformatf("write with %0d of 2 W beats taken", held_beats);
+    longint start = cycle;
+    int slot = -1;
+    env.axi.w_beat_budget = held_beats;
+    request(writer, ReqWriteNoSnpFull, la, 0, value, AllBytes);
+    while (slot < 0 && cycle - start < 2000) begin
+      @(posedge clk);
+      foreach (env.axi.writes[i])
+        if (env.axi.writes[i].la == la && env.axi.writes[i].aw_taken && env.axi.writes[i].beats == held_beats)
+          slot = int'(env.axi.writes[i].id);
+    end
+    if (slot < 0) begin
+      fail($sformatf("%s: no AW handshake with the W beats held", what));
+      env.axi.w_beat_budget = -1;
+      continue;
+    end
+
+    // WREADY stays low until the log has been checked
+    unexpected_b(slot, codes[round % 2], what);
+
+    // the write then completes through its own B
+    env.axi.w_beat_budget = -1;
+    wait_quiet();
+    expect_log_empty($sformatf("%s, after its own B", what));
+    if (env.requester[writer].busy[la]) fail($sformatf("%s: the requester's write never completed", what));
+    else if (env.requester[writer].last_resp_err != int'(RespErrOk))
+      fail($sformatf("%s: the requester saw RespErr %0d", what, env.requester[writer].last_resp_err));
+    if (!env.axi.mem.exists(la) || env.axi.mem[la] != value)
+      fail($sformatf("%s: memory does not hold the data written", what));
+    request_wait(19, ReqReadNoSnp, la);
+  end
+  wait_quiet();
+  check_idle_status();
+  $display("tb: %0d B responses injected, %0d W beats taken before AWREADY", env.axi.injected_b_taken,
+           env.axi.early_beats);
+endtask

@@ -27,7 +27,7 @@ TESTS := smoke read_home read_sep read_dmt read_dmt_sep forward snoop_data make_
          error_request_in_chain retry_lane1_backpressure axi_wdata_first \
          read_entry_reuse home_read_same_line txdat_starved_reads axi_read_error_retired reset_mid_read \
          mem_read_error_after_exok mem_exok_not_error \
-         txdat_return_alternation \
+         txdat_return_alternation axi_unexpected_b \
          random random_small random_config
 RANDOM_TESTS := random random_small random_config
 RANDOM_SEEDS := 1 2 3
@@ -43,8 +43,10 @@ RANDOM_SEEDS := 1 2 3
 #   axi_read_error_retired: an entry retires before its memory data only where the AXI port returns that data
 #     itself, and the DMT form of a read error on a retired entry is the ReadReceipt error in errors
 #   txdat_return_alternation: only the AXI port's read data queue shares TXDAT with the data buffer
+#   axi_unexpected_b: B responses whose BID names no write waiting for one, on the B channel that only the
+#     manager port has
 DMT_ONLY := read_dmt read_dmt_sep dmt_read_then_snoop_before_data mem_read_error_after_exok mem_exok_not_error
-AXI_ONLY := axi_mem_errors axi_wdata_first axi_read_error_retired txdat_return_alternation
+AXI_ONLY := axi_mem_errors axi_wdata_first axi_read_error_retired txdat_return_alternation axi_unexpected_b
 OTHER_ONLY_dmt := $(AXI_ONLY)
 OTHER_ONLY_axi := $(DMT_ONLY)
 TESTS := $(filter-out $(OTHER_ONLY_$(VARIANT)),$(TESTS))
