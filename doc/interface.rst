@@ -2685,8 +2685,9 @@ of them can be recorded. An error that arrives in
 the cycle of a clear is recorded as the first error after it. The registers
 are ``RHN_ERR_STATUS`` and ``RHN_ERR_INFO``.
 
-The testbench injects every error above in directed tests, checks the
-response and the log, and treats any error it did not inject as a failure.
+The tests inject the errors above and check the response and the log, except
+for the cases listed under Weaknesses in Known issues. The testbench treats
+any error it did not inject as a failure.
 
 
 Requests meeting on one address or resource

@@ -82,7 +82,8 @@ Missing features and checks
    * - Item
      - Reason
    * - Mutants on the axi variant
-     - No row of the 30 fell on ``rhn_mem_axi``, so ``make mutants`` builds no axi testbench.
+     - No drawn row fell on ``rhn_mem_axi``. The one row of the port is rm01 in the table of reported faults,
+       run on the axi testbench by ``make mutants``.
    * - Rumur message model scope
      - ``make model`` runs the message model with two clusters (domain exit and liveness included) and with three
        clusters without domain exit or the liveness check, because three clusters with domain exit exceed the
@@ -131,6 +132,26 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Slice error cases not injected
+     - No test injects these cases of the Error table of the Rona-HN home node slice specification: a
+       MakeReadUnique from an I/O requester or from a cluster outside the domain, an RXDAT flit with a TxnID of 64
+       or above, a CompAck the entry does not wait for on axi, a second CompAck, a second snoop response, snoop
+       data without a snoop, a third data beat, an SN RXRSP or RXDAT flit for no outstanding memory access on
+       dmt, an AXI R beat with an RID of 64 or above or before its AR handshake, an error on both R beats of one
+       read, a ReadReceipt with DERR, DERR data with an OK ReadReceipt, SN Comp with DERR, an ordered read with an
+       error, and a request with a ``src_id`` above 19. The dmt memory write error in ``errors`` checks the code
+       and node of the log but not its TxnID and entry. The AXI R beats for a free read slot in
+       ``reset_mid_read`` run with assertions off, so the assertion that flags them is not shown to fire. The
+       random tests inject no error.
+   * - Cluster cache error cases not injected
+     - The behavioural home of the cache testbench sends no RXRSP or RXDAT flit outside the TxnID ranges or with
+       an opcode the cache never accepts, and no data for a buffer entry (``L2ErrTxnIdFree``,
+       ``L2ErrUnexpectedRsp`` and ``L2ErrUnexpectedDat`` of the link layer). It also never sends a completion with
+       a Resp not listed for its request (``L2ErrCompState``), Comp with an error for an Evict, RespSepData with
+       an error, an error on CleanShared or CleanInvalid, an unexpected completion part to an MSHR, a PCrdGrant
+       beyond the count, or a RetryAck to a resend. Error completions (``L2ErrCompletion``), forwarding snoops to
+       a line in SC and unknown snoop opcodes are injected at random, and for them only the code of the first
+       logged error of a test is compared, not its node, TxnID, ID and address.
    * - Throughput under AXI backpressure
      - ``throughput`` and ``throughput_saturation`` run the memory model of the requirements (120 ± 40 cycles)
        without AXI handshake backpressure, and on axi both meet 0.45 on seeds 1 to 5 (0.486 to 0.493). With

@@ -1331,8 +1331,10 @@ whose flits arrive within two cycles of each other may therefore be recorded
 in either order, with the overflow bit set. Each flit is checked on its own,
 so an unexpected two-beat message sets the overflow bit.
 An error that arrives in the cycle of a clear is recorded as the first after
-it. The testbench injects every error above in directed tests, checks the
-response and the log, and treats any error it did not inject as a failure.
+it.
+The tests inject the errors above and check the response and the log, except
+for the cases listed under Weaknesses in Known issues. The testbench treats
+any error it did not inject as a failure.
 
 
 Flush

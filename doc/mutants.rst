@@ -1185,3 +1185,54 @@ row, write enable and write data while they are used. Registers without a
 reset start free and independent in each copy. SymbiYosys with ``abc pdr``
 proves the miter unbounded in about two minutes. The same miter fails within
 four cycles for a copy that holds ``p4_valid_q`` once it is set.
+
+Reported faults
+---------------
+
+Faults that passed every test before a test was written for them are kept in
+``mutants/reported.tsv`` for the slice (rows ``rm01`` upwards) and
+``mutants/l2_reported.tsv`` for the cluster cache (rows ``rc01`` upwards), with
+the columns of the drawn tables. They are not drawn, take no share of the
+drawn tables and do not count towards their totals. ``make mutants`` runs
+``mutants.tsv`` and ``reported.tsv`` in one pool, and ``make mutants
+BLOCK=l2`` runs the two cache tables. The rules for running, results and
+waivers are those of the drawn tables, with at most two waived rows per table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 36 26
+
+   * - Row
+     - Fault
+     - Effect at the ports
+     - Catching test
+   * - rm01
+     - ``rhn_mem_axi`` logs a B response only when it names an outstanding
+       write whose W beats have all been sent
+     - a B response that names no outstanding write is dropped without an
+       ``ErrUnexpectedRsp`` in the error log
+     - ``make top VARIANT=axi TEST=axi_unexpected_b SEED=1``
+   * - rc01
+     - ``rhn_l2_req`` inverts the check of a park on a buffer entry against
+       the entry freed in the same cycle
+     - a request that meets its line's buffer entry is replayed through the
+       pipeline until the entry is freed, which slows hits beside it, and one
+       that parks as its entry is freed is never woken
+     - ``make test BLOCK=l2 TEST=l2_hits_beside_loads_parked_on_writeback
+       SEED=1``
+
+rm01 is written on the condition that encloses the error decision of a B
+response (``if (b_valid_q)`` becomes ``if (b_valid_q && b_ok)``), because the
+statement that sets the error for an unmatched B has the same text as the one
+for a write error two lines below it, and a row must match exactly one line.
+The effect is that of removing that statement, since for an unmatched B the
+write-error branch is never reached. The row adds the axi top-level testbench
+to ``make mutants``.
+
+``l2_request_meets_writeback_free`` sweeps the cycle in which the buffer entry
+is freed over 41 cycles after a Load or Store meets it, by CompDBIDResp, by the
+TXDAT credit of the second CopyBackWrData beat and by Comp with NDERR, and
+passes with rc01. Under the row the request is replayed about every five
+cycles and never waits, so the lost wake of a park that meets its free cannot
+arise. The hits test is killed, because the replays take pipeline passes from
+the hits beside the parked Loads.
