@@ -501,16 +501,14 @@ module rhn_l2_tb;
     knobs.requests = 0;
   endtask
 
-  // groups of a Load parked on an outstanding miss and three hits, one request a cycle, every set used once; the
-  // second hit's set shares the parked Load's tag bank whether banks are taken from the low or the high set bits
-  task automatic hits_beside_parked_loads();
-    localparam int Groups = 12;
-    int parked_sets[$];
+  typedef int set_list_t[$];
+
+  // sets of parked Loads, each with three hit sets, every set used once; the second hit's set shares the parked
+  // Load's tag bank whether banks are taken from the low or the high set bits
+  function automatic set_list_t pick_parked_sets(int groups);
+    set_list_t parked_sets;
     bit used[int];
-    longint lines[$];
-    longint start;
-    real unused;
-    for (int set = 0; set < NumSets && parked_sets.size() < Groups; set++) begin
+    for (int set = 0; set < NumSets && parked_sets.size() < groups; set++) begin
       int group_sets[4] = '{set, set ^ 'h21, set ^ 'h04, set ^ 'h12};
       bit free = 1;
       foreach (group_sets[i]) if (used.exists(group_sets[i])) free = 0;
@@ -518,6 +516,44 @@ module rhn_l2_tb;
       foreach (group_sets[i]) used[group_sets[i]] = 1;
       parked_sets.push_back(set);
     end
+    return parked_sets;
+  endfunction
+
+  // one Load a cycle in groups of a Load to a parked line and three hits, timed from the first hit to the last
+  task automatic stream_hits(int parked_sets[$], longint parked_lines[$]);
+    longint lines[$];
+    longint start;
+    foreach (parked_sets[group]) begin
+      int parked = parked_sets[group];
+      lines.push_back(parked_lines[group]);
+      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h21));
+      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h04));
+      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h12));
+    end
+    hits_expected = 3 * parked_sets.size();
+    foreach (lines[i]) begin
+      l2_req_t req = '0;
+      req.op = L2OpLoad;
+      req.addr = line_addr_t'(lines[i]);
+      cluster.script.push_back(req);
+    end
+    window_responses = 0;
+    window_open = 1;
+    start = cycle;
+    while ((cluster.script.size() != 0 || window_responses < hits_expected) && cycle - start < Watchdog) cycle_once();
+    window_open = 0;
+    hit_span = window_last - window_first;
+  endtask
+
+  // a Load parked on an outstanding miss in every group
+  task automatic hits_beside_parked_loads();
+    localparam int Groups = 12;
+    int parked_sets[$];
+    longint parked_lines[$];
+    longint lines[$];
+    longint start;
+    real unused;
+    parked_sets = pick_parked_sets(Groups);
     cluster.scripted = 1;
     for (int set = 0; set < NumSets; set++) lines.push_back(longint'(NumSets) + longint'(set));
     run_loads(lines, unused);
@@ -534,27 +570,8 @@ module rhn_l2_tb;
     while (rhn_l2_dpi_mshrs_live() < Groups && cycle - start < Watchdog) cycle_once();
     repeat (8) cycle_once();
 
-    lines.delete();
-    for (int group = 0; group < Groups; group++) begin
-      int parked = parked_sets[group];
-      lines.push_back(2 * longint'(NumSets) + longint'(parked));
-      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h21));
-      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h04));
-      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h12));
-    end
-    hits_expected = 3 * Groups;
-    foreach (lines[i]) begin
-      l2_req_t req = '0;
-      req.op = L2OpLoad;
-      req.addr = line_addr_t'(lines[i]);
-      cluster.script.push_back(req);
-    end
-    window_responses = 0;
-    window_open = 1;
-    start = cycle;
-    while ((cluster.script.size() != 0 || window_responses < hits_expected) && cycle - start < Watchdog) cycle_once();
-    window_open = 0;
-    hit_span = window_last - window_first;
+    foreach (parked_sets[group]) parked_lines.push_back(2 * longint'(NumSets) + longint'(parked_sets[group]));
+    stream_hits(parked_sets, parked_lines);
     cluster.scripted = 0;
   endtask
 
@@ -782,18 +799,10 @@ module rhn_l2_tb;
   task automatic hits_beside_loads_parked_on_writeback();
     localparam int Groups = 12;
     int parked_sets[$];
-    bit used[int];
     longint victims[int];
-    longint lines[$];
+    longint parked_lines[$];
     longint start;
-    for (int set = 0; set < NumSets && parked_sets.size() < Groups; set++) begin
-      int group_sets[4] = '{set, set ^ 'h21, set ^ 'h04, set ^ 'h12};
-      bit free = 1;
-      foreach (group_sets[i]) if (used.exists(group_sets[i])) free = 0;
-      if (!free) continue;
-      foreach (group_sets[i]) used[group_sets[i]] = 1;
-      parked_sets.push_back(set);
-    end
+    parked_sets = pick_parked_sets(Groups);
 
     cluster.scripted = 1;
     for (int set = 0; set < NumSets; set++) begin
@@ -840,26 +849,8 @@ module rhn_l2_tb;
     end
     repeat (8) cycle_once();
 
-    foreach (parked_sets[group]) begin
-      int parked = parked_sets[group];
-      lines.push_back(victims[parked]);
-      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h21));
-      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h04));
-      lines.push_back(longint'(NumSets) + longint'(parked ^ 'h12));
-    end
-    hits_expected = 3 * Groups;
-    foreach (lines[i]) begin
-      l2_req_t req = '0;
-      req.op = L2OpLoad;
-      req.addr = line_addr_t'(lines[i]);
-      cluster.script.push_back(req);
-    end
-    window_responses = 0;
-    window_open = 1;
-    start = cycle;
-    while ((cluster.script.size() != 0 || window_responses < hits_expected) && cycle - start < Watchdog) cycle_once();
-    window_open = 0;
-    hit_span = window_last - window_first;
+    foreach (parked_sets[group]) parked_lines.push_back(victims[parked_sets[group]]);
+    stream_hits(parked_sets, parked_lines);
     parked_unanswered = rhn_l2_dpi_slots_live();
     entries_held = rhn_l2_dpi_wb_live();
     cluster.scripted = 0;

@@ -988,18 +988,6 @@ package rhn_l2_tb_pkg;
         knobs.tx_credit_pct = 100;
         knobs.txdat_credit_limit = 1;
       end
-      "l2_hits_beside_loads_parked_on_writeback": begin
-        knobs.requests = 0;
-        knobs.retry_pct = 0;
-        knobs.retry_wb_pct = 0;
-        knobs.error_pct = 0;
-        knobs.wb_error_pct = 0;
-        knobs.agent_per_mille = 0;
-        knobs.rogue_per_mille = 0;
-        knobs.tx_credit_pct = 100;
-        knobs.delay_min = 4;
-        knobs.delay_max = 10;
-      end
       "l2_clean_shared_dirty_gives_up_line": begin
         knobs.tags = 4;
         knobs.load_pct = 30;
@@ -1174,7 +1162,7 @@ package rhn_l2_tb_pkg;
         knobs.tx_credit_pct = 100;
         knobs.idle_snoops = 16;
       end
-      "l2_hits_beside_parked_loads": begin
+      "l2_hits_beside_parked_loads", "l2_hits_beside_loads_parked_on_writeback": begin
         knobs.requests = 0;
         knobs.retry_pct = 0;
         knobs.retry_wb_pct = 0;
