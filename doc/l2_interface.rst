@@ -1309,6 +1309,10 @@ In the last column, sender is the ``src_id`` of the flit that shows the
 error. For a completion in parts it is the first part that shows the error,
 and RespSepData when both parts show it in the same cycle.
 
+A flit with an opcode that the cache never accepts on its channel is logged
+as ``L2ErrUnexpectedRsp`` (RXRSP) or ``L2ErrUnexpectedDat`` (RXDAT) whatever
+its TxnID, with ID 0 and address 0.
+
 An MSHR expects a completion part only while its request is sent and not
 refused, and expects each part once. RespSepData and DataSepResp do not
 combine with CompData or Comp. An MSHR of CleanShared or CleanInvalid expects

@@ -1220,6 +1220,12 @@ waivers are those of the drawn tables, with at most two waived rows per table.
        that parks as its entry is freed is never woken
      - ``make test BLOCK=l2 TEST=l2_hits_beside_loads_parked_on_writeback
        SEED=1``
+   * - rc02
+     - ``rhn_l2_link_route`` reports a dropped flit to the error log only
+       when an RXRSP and an RXDAT flit are dropped in the same cycle
+     - an RXRSP or RXDAT flit whose TxnID lies outside the two ranges, or
+       whose opcode the cache never accepts, is dropped and not logged
+     - ``make test BLOCK=l2 TEST=l2_dropped_flits SEED=1``
 
 rm01 is written on the condition that encloses the error decision of a B
 response (``if (b_valid_q)`` becomes ``if (b_valid_q && b_ok)``), because the
@@ -1228,6 +1234,15 @@ for a write error two lines below it, and a row must match exactly one line.
 The effect is that of removing that statement, since for an unmatched B the
 write-error branch is never reached. The row adds the axi top-level testbench
 to ``make mutants``.
+
+Under rc02 the run of ``l2_dropped_flits`` stops first at the design's
+assertion ``RspRoutedOrLogged`` in ``rhn_l2_link_route``, on the first flit
+that names no entry. Run with the error limit raised
+(``+verilator+error+limit+100000``) so that the assertion does not stop it,
+the test reads an empty error log at the ports for every such row and ends
+with 116 testbench errors. Its first four rows, flits for a free MSHR or
+buffer entry, still pass, because those flits are routed to the MSHRs and the
+buffer, which log them.
 
 ``l2_request_meets_writeback_free`` sweeps the cycle in which the buffer entry
 is freed over 41 cycles after a Load or Store meets it, by CompDBIDResp, by the

@@ -1299,6 +1299,11 @@ void l2m_rxrsp(const l2m_rsp_t *rsp) {
 void l2m_rxdat(const l2m_dat_t *dat) {
   mshr_t *mshr;
   int beat = 1 << (dat->data_id & 1), unexpected = 0;
+  /* an opcode the cache never accepts is logged as such whatever the TxnID, as on RXRSP */
+  if (dat->opcode != L2M_DAT_COMP_DATA && dat->opcode != L2M_DAT_DATA_SEP_RESP) {
+    log_error(L2M_ERR_UNEXPECTED_DAT, dat->src, dat->txn_id, 0, 0);
+    return;
+  }
   if (dat->txn_id >= L2M_WB_TXN_BASE && dat->txn_id < L2M_WB_TXN_BASE + L2M_WB &&
       wbs[dat->txn_id - L2M_WB_TXN_BASE].live) {
     log_error(L2M_ERR_UNEXPECTED_DAT, dat->src, dat->txn_id, 0, wbs[dat->txn_id - L2M_WB_TXN_BASE].line);
@@ -1320,11 +1325,9 @@ void l2m_rxdat(const l2m_dat_t *dat) {
       mshr->ack_tgt = dat->home_nid;
       mshr->dbid = dat->dbid;
     }
-  } else if (dat->opcode == L2M_DAT_DATA_SEP_RESP) {
+  } else {
     if (mshr->cd_beats || mshr->comp || (mshr->dsr_beats & beat)) unexpected = 1;
     else mshr->dsr_beats |= beat;
-  } else {
-    unexpected = 1;
   }
   if (unexpected) {
     log_error(L2M_ERR_UNEXPECTED_DAT, dat->src, dat->txn_id, mshr->slot, mshr->line);

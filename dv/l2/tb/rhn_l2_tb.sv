@@ -1073,13 +1073,89 @@ module rhn_l2_tb;
     traffic_on = 1;
   endtask
 
-  // id in use and copy back, as numbered in the error table
+  // the codes of the test, as numbered in the error table
   function automatic void check_error_rounds();
-    int wanted[2] = '{1, 4};
-    foreach (wanted[i])
-      if (!logs_compared.exists(wanted[i]))
-        fail($sformatf("no round ended with error code %0d alone in the log", wanted[i]));
+    foreach (knobs.logged_codes[i])
+      if (!logs_compared.exists(knobs.logged_codes[i]))
+        fail($sformatf("no round ended with error code %0d alone in the log", knobs.logged_codes[i]));
   endfunction
+
+  // flits that no entry can take, on the idle cache after reset. A row is one flit or two: channel (1 RXRSP,
+  // 0 RXDAT), opcode and TxnID of the first, cycles from the first to the second or -1 for none, channel, opcode
+  // and TxnID of the second, then the code of the Error table for each. A row of one flit must leave it alone in
+  // the log. A row of two must set the overflow bit and keep the record of the first, or of either when both
+  // arrive in one cycle. The model predicts every field as well.
+  // rows of l2_dropped_flits first, then those of l2_dropped_flits_free_entries
+  localparam int DropRows = 25;
+  localparam int DropFreeRows = 4;
+  localparam int DropCases[DropRows+DropFreeRows][9] = '{
+    // TxnID of a free MSHR, of a free buffer entry, and outside the two ranges, with the opcodes RXRSP accepts
+    '{1, 32'h04,   0, -1, 0, 0, 0, 5, 5},
+    '{1, 32'h05,  31, -1, 0, 0, 0, 5, 5},
+    '{1, 32'h04,  64, -1, 0, 0, 0, 5, 5},
+    '{1, 32'h0b,  95, -1, 0, 0, 0, 5, 5},
+    '{1, 32'h04,  32, -1, 0, 0, 0, 5, 5},
+    '{1, 32'h05,  63, -1, 0, 0, 0, 5, 5},
+    '{1, 32'h03,  96, -1, 0, 0, 0, 5, 5},
+    '{1, 32'h0b, 255, -1, 0, 0, 0, 5, 5},
+    // opcodes the cache never accepts on RXRSP, whatever the TxnID
+    '{1, 32'h00,  40, -1, 0, 0, 0, 6, 6},
+    '{1, 32'h01,  12, -1, 0, 0, 0, 6, 6},
+    '{1, 32'h02,  70, -1, 0, 0, 0, 6, 6},
+    '{1, 32'h08, 130, -1, 0, 0, 0, 6, 6},
+    '{1, 32'h09,  33, -1, 0, 0, 0, 6, 6},
+    '{1, 32'h06, 200, -1, 0, 0, 0, 6, 6},
+    '{1, 32'h1f,   3, -1, 0, 0, 0, 6, 6},
+    // CompData and DataSepResp beats for a free MSHR and outside the two ranges
+    '{0, 32'h04,   0, -1, 0, 0, 0, 5, 5},
+    '{0, 32'h0b,  31, -1, 0, 0, 0, 5, 5},
+    '{0, 32'h04,  63, -1, 0, 0, 0, 5, 5},
+    '{0, 32'h0b, 255, -1, 0, 0, 0, 5, 5},
+    // RXDAT opcodes other than CompData and DataSepResp, whatever the TxnID
+    '{0, 32'h02,  20, -1, 0, 0, 0, 7, 7},
+    '{0, 32'h01,  90, -1, 0, 0, 0, 7, 7},
+    '{0, 32'h00,  70, -1, 0, 0, 0, 7, 7},
+    '{0, 32'h0f, 150, -1, 0, 0, 0, 7, 7},
+    // an RXRSP and an RXDAT flit in one cycle, then an RXDAT flit one cycle ahead of an RXRSP flit
+    '{1, 32'h01, 100,  0, 0, 32'h04, 101, 6, 5},
+    '{0, 32'h0b,  50,  1, 1, 32'h04,  51, 5, 5},
+    // l2_dropped_flits_free_entries: RetryAck to a free MSHR and a free buffer entry, data for a free buffer entry
+    '{1, 32'h03,   0, -1, 0, 0, 0, 5, 5},
+    '{1, 32'h03,  64, -1, 0, 0, 0, 5, 5},
+    '{0, 32'h04,  64, -1, 0, 0, 0, 5, 5},
+    '{0, 32'h0b,  95, -1, 0, 0, 0, 5, 5}
+  };
+
+  task automatic drops_on_idle(int first, int rows);
+    traffic_on = 0;
+    for (int row = first; row < first + rows; row++) begin
+      logic [31:0] status, info;
+      int src = 32 + row % 8;
+      bit pair = DropCases[row][3] >= 0;
+      bit same_cycle = DropCases[row][3] == 0;
+      for (int flit = 0; flit < (pair ? 2 : 1); flit++) begin
+        int opcode = DropCases[row][1 + 4 * flit];
+        int txn_id = DropCases[row][2 + 4 * flit];
+        longint at = cycle + 2 + (flit == 0 ? 0 : longint'(DropCases[row][3]));
+        if (DropCases[row][4 * flit] != 0) home.send_rsp(src, txn_id, rsp_op_e'(opcode), RespErrOk, 0, 0, 0, at);
+        else home.send_dat(src, src, txn_id, dat_op_e'(opcode), RespErrOk, 0, 0, 0, rng.line(), at);
+        home.injected_errors++;
+      end
+      settle(8);
+      apb_read(RegErrStatus, status);
+      apb_read(RegErrInfo, info);
+      if (!status[0] || status[1] != pair || int'(info[6:0]) != src ||
+          !(int'(status[7:4]) inside {DropCases[row][7], same_cycle ? DropCases[row][8] : DropCases[row][7]}) ||
+          !(int'(info[15:8]) inside {DropCases[row][2], same_cycle ? DropCases[row][6] : DropCases[row][2]}))
+        fail($sformatf("dropped flits of row %0d: error log %h info %h, expected code %0d node %0d TxnID %0d%s",
+                       row, status, info, DropCases[row][7], src, DropCases[row][2],
+                       same_cycle ? " or those of the second flit" : ""));
+      check_error_log();
+      apb_write(RegErrStatus, 32'h3);
+      rhn_l2_dpi_err_clear();
+    end
+    traffic_on = 1;
+  endtask
 
   function automatic int event_count(int event_id);
     if (event_id < NumEvents) return rhn_l2_dpi_count(event_id);
@@ -1199,6 +1275,8 @@ module rhn_l2_tb;
     if (test_name == "l2_hits_beside_parked_loads") hits_beside_parked_loads();
     if (test_name == "l2_request_meets_writeback_free") request_meets_writeback_free();
     if (test_name == "l2_hits_beside_loads_parked_on_writeback") hits_beside_loads_parked_on_writeback();
+    if (test_name == "l2_dropped_flits") drops_on_idle(0, DropRows);
+    if (test_name == "l2_dropped_flits_free_entries") drops_on_idle(DropRows, DropFreeRows);
     while (cluster.issued < knobs.requests && cycle < Watchdog * 4) begin
       cycle_once();
       if (knobs.error_round > 0 && cluster.issued >= next_error_round) begin

@@ -185,6 +185,10 @@ package rhn_l2_tb_pkg;
     bit flush_on_make_read_unique = 0;
     int reuse_trials = 0;
     int error_round = 0;
+    // error codes that some round must end with alone in the log
+    int logged_codes[$];
+    // RXRSP and RXDAT flits with a TxnID that no entry can have, per thousand cycles of traffic
+    int stray_per_mille = 0;
     int rsp_credit_hold = 0;
     bit repeat_wb_retry = 0;
     int idle_snoops = 0;
@@ -399,6 +403,22 @@ package rhn_l2_tb_pkg;
       item.flit.addr = line_addr_t'(line);
       item.due = at >= 0 ? at : now + longint'(rng.range(1, 4));
       snp_out.push_back(item);
+    endfunction
+
+    // an RXRSP or RXDAT flit with a TxnID outside 0 to 31 and 64 to 95, which the cache drops and logs: any
+    // RXDAT opcode, or any RXRSP opcode but PCrdGrant, which is taken whatever its TxnID
+    function void send_stray(longint now);
+      int txn_id = rng.chance(50) ? rng.range(32, 63) : rng.range(96, 255);
+      int src = rng.range(0, 127);
+      longint at = now + longint'(rng.range(1, 4));
+      injected_errors++;
+      if (rng.chance(50)) begin
+        send_dat(src, src, txn_id, dat_op_e'(rng.range(0, 15)), RespErrOk, 0, 0, rng.range(0, 1), rng.line(), at);
+      end else begin
+        int opcode = rng.range(0, 31);
+        if (opcode == int'(RspPCrdGrant)) opcode = int'(RspComp);
+        send_rsp(src, txn_id, rsp_op_e'(opcode), RespErrOk, 0, 0, 0, at);
+      end
     endfunction
 
     // first flit in each queue whose time has come, so delays reorder flits
@@ -625,6 +645,8 @@ package rhn_l2_tb_pkg;
         else queue[line].push_back(job);
       end
       if (active && rng.range(0, 999) < knobs.rogue_per_mille) rogue_snoop(pick_line(), now);
+      // drawn only when strays are on, so the other tests keep their draws
+      if (active && knobs.stray_per_mille > 0 && rng.range(0, 999) < knobs.stray_per_mille) send_stray(now);
 
       foreach (queue[line]) lines.push_back(line);
       foreach (lines[i]) begin
@@ -1108,11 +1130,26 @@ package rhn_l2_tb_pkg;
       "l2_error_log_fields": begin
         knobs.requests = 3000;
         knobs.error_round = 20;
+        knobs.logged_codes = '{1, 4};
         knobs.error_pct = 0;
         knobs.wb_error_pct = 8;
         knobs.id_reuse_pct = 2;
         knobs.unknown_snoop_pct = 0;
         knobs.fwd_to_shared_pct = 0;
+      end
+      // flits that no entry can take: on the idle cache each case of the Error table alone and two together,
+      // then at random among traffic in rounds of 20 requests whose log is compared with the model and cleared
+      "l2_dropped_flits": begin
+        knobs.requests = 3000;
+        knobs.error_round = 20;
+        knobs.logged_codes = '{5, 6, 7};
+        knobs.stray_per_mille = 10;
+        knobs.error_pct = 0;
+        knobs.wb_error_pct = 0;
+      end
+      // TxnIDs of free entries that the Error table logs as free and the directed rows above leave out
+      "l2_dropped_flits_free_entries": begin
+        knobs.requests = 0;
       end
       // snoop responses pile up behind TXRSP credits held back, ahead of CompAcks, then credits return one a cycle
       "l2_compack_behind_snoop_responses": begin
