@@ -71,14 +71,11 @@ Failing tests
      - Passes on seeds 1, 3 and 5. On seeds 2 and 4 a round of the test ends with the reference model predicting
        a CopyBackWrData error (code 4) that the cache's error log does not hold, or holds without OVERFLOW.
        Whether the cache or the model is wrong is not yet decided.
-   * - l2_dropped_flits_free_entries (``make test BLOCK=l2``)
+   * - l2_retry_ack_to_free_entries (``make test BLOCK=l2``)
      - Fails on every seed. The Error table logs a flit whose TxnID names a free MSHR or buffer entry as
        ``L2ErrTxnIdFree`` (5), PCrdGrant excepted. The cache logs a RetryAck with the TxnID of a free buffer
-       entry as ``L2ErrUnexpectedRsp`` (6), and a CompData or DataSepResp beat with the TxnID of a free buffer
-       entry as ``L2ErrUnexpectedDat`` (7), because ``rhn_l2_link_route`` sends every RetryAck to the retry
-       logic and reports every data beat with a buffer TxnID as unexpected without looking at whether the entry
-       is live. The record's sender and TxnID are right. A RetryAck with the TxnID of a free MSHR is logged as
-       5 and passes. The cache or the table must change; neither is changed yet.
+       entry as ``L2ErrUnexpectedRsp`` (6), with the right sender and TxnID. A RetryAck with the TxnID of a free
+       MSHR is logged as 5. The cache or the table must change, and neither has been changed.
 
 Missing features and checks
 ---------------------------
@@ -154,13 +151,10 @@ Weaknesses
    * - Cluster cache error cases not injected
      - Flits that name no live entry (``L2ErrTxnIdFree``, and ``L2ErrUnexpectedRsp`` and ``L2ErrUnexpectedDat``
        for opcodes the cache never accepts) are injected by ``l2_dropped_flits`` and
-       ``l2_dropped_flits_free_entries`` only, on the idle cache and, among traffic, only with TxnIDs outside the
+       ``l2_retry_ack_to_free_entries`` only, on the idle cache and, among traffic, only with TxnIDs outside the
        two ranges. No test sends a refused RXRSP or RXDAT flit to a live MSHR or buffer entry: a part that its
-       MSHR does not expect, data for a live buffer entry, or a response a buffer entry does not expect in its
-       state. For data to a live buffer entry the Error table allows "line of the entry or 0"; reading
-       ``rhn_l2_link_route`` and the model shows that the cache logs 0 and the model the entry's line, so a test
-       of that case needs the table to choose first. The table does not say which of two flits dropped in one
-       cycle on RXRSP and RXDAT is recorded; ``l2_dropped_flits`` accepts either. The home never sends a completion with
+       MSHR does not expect, data for a live buffer entry, a flit with an opcode the cache never accepts and
+       the TxnID of a live entry, or a response a buffer entry does not expect in its state. The home never sends a completion with
        a Resp not listed for its request (``L2ErrCompState``), Comp with an error for an Evict, RespSepData with
        an error, an error on CleanShared or CleanInvalid, an unexpected completion part to an MSHR, a PCrdGrant
        beyond the count, or a RetryAck to a resend. Error completions (``L2ErrCompletion``), forwarding snoops to

@@ -1311,7 +1311,9 @@ and RespSepData when both parts show it in the same cycle.
 
 A flit with an opcode that the cache never accepts on its channel is logged
 as ``L2ErrUnexpectedRsp`` (RXRSP) or ``L2ErrUnexpectedDat`` (RXDAT) whatever
-its TxnID, with ID 0 and address 0.
+its TxnID. An RXDAT flit with the TxnID of a buffer entry is logged as
+``L2ErrUnexpectedDat`` whether or not the entry is live, because no buffer
+entry takes data. Both are logged with ID 0 and address 0.
 
 An MSHR expects a completion part only while its request is sent and not
 refused, and expects each part once. RespSepData and DataSepResp do not
@@ -1332,8 +1334,11 @@ the MSHRs, the buffer, the pipeline and the request table. This order applies
 to errors reported in one cycle, and the number of cycles from a flit to the
 report of its error is not specified for any unit. Errors of different units
 whose flits arrive within two cycles of each other may therefore be recorded
-in either order, with the overflow bit set. Each flit is checked on its own,
-so an unexpected two-beat message sets the overflow bit.
+in either order, with the overflow bit set. The link layer reports a dropped
+RXRSP or RXDAT flit with the same delay on both channels, so of two dropped
+flits the earlier is recorded, and of two that arrive in one cycle either may
+be. Each flit is checked on its own, so an unexpected two-beat message sets
+the overflow bit.
 An error that arrives in the cycle of a clear is recorded as the first after
 it.
 The tests inject the errors above and check the response and the log, except

@@ -546,31 +546,31 @@ and fails when one of them is lower than it needs.
        field has no reset value to fall back on.
      - Error log (every field of a record)
    * - l2_dropped_flits
-     - On the idle cache after reset, 25 rows of RXRSP and RXDAT flits that
+     - On the idle cache after reset, 27 rows of RXRSP and RXDAT flits that
        no entry can take, each followed by a drain, a read of the error
        registers and a clear: the RXRSP opcodes the cache accepts with the
        TxnID of a free MSHR, of a free buffer entry and outside the two
        ranges; every RXRSP opcode the cache never accepts and an unknown
        one; CompData and DataSepResp for a free MSHR and outside the ranges;
-       RXDAT opcodes other than CompData and DataSepResp; an RXRSP and an
-       RXDAT flit in one cycle, and an RXDAT flit one cycle ahead of an
-       RXRSP flit. A row of one flit must leave the code of its row of the
-       Error table, the sender and the TxnID alone in the log; a row of two
-       must set OVERFLOW and keep the first flit's record, or either one's
-       when both arrive in one cycle. The model predicts every field as
-       well. Then 3,000 random requests in rounds of 20 while the home sends
-       about ten such flits per thousand cycles (any RXDAT opcode, any
-       RXRSP opcode but PCrdGrant, TxnIDs 32 to 63 and 96 to 255) among
-       the traffic; each round drains, is compared with the model and
-       cleared, and the test fails unless rounds end with code 5, 6 and 7
-       alone in the log.
+       data for a buffer entry and RXDAT opcodes other than CompData and
+       DataSepResp; an RXRSP and an RXDAT flit in one cycle, and an RXDAT
+       flit one cycle ahead of an RXRSP flit. Each flit has its own sender,
+       and each RXDAT flit a ``home_nid`` other than its sender. A row of
+       one flit must leave its code, sender and TxnID alone in the log, with
+       ID and address 0; a row of two must set OVERFLOW and keep the first
+       flit's record, or either one's when both arrive in one cycle. The
+       model predicts every field as well. Then 3,000 random requests in
+       rounds of 20 while the home sends about ten such flits per thousand
+       cycles among the traffic (TxnIDs 32 to 63 and 96 to 255, half with
+       an opcode the cache accepts, PCrdGrant never); each round drains,
+       waits eight cycles, is compared with the model and cleared, and the
+       test fails unless rounds end with code 5, 6 and 7 alone in the log.
      - Link layer, Error table (``L2ErrTxnIdFree``,
        ``L2ErrUnexpectedRsp``, ``L2ErrUnexpectedDat`` of flits that name
-       no live entry), Error log (two records in one cycle)
-   * - l2_dropped_flits_free_entries
+       no live entry), Error log (two dropped flits)
+   * - l2_retry_ack_to_free_entries
      - On the idle cache after reset, a RetryAck with the TxnID of a free
-       MSHR and of a free buffer entry, and a CompData and a DataSepResp
-       beat with the TxnID of a free buffer entry, checked as in
+       MSHR and one with the TxnID of a free buffer entry, checked as in
        l2_dropped_flits against ``L2ErrTxnIdFree``. Listed as failing in
        Known issues.
      - Error table (``L2ErrTxnIdFree`` for a free entry)

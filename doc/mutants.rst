@@ -1240,7 +1240,7 @@ assertion ``RspRoutedOrLogged`` in ``rhn_l2_link_route``, on the first flit
 that names no entry. Run with the error limit raised
 (``+verilator+error+limit+100000``) so that the assertion does not stop it,
 the test reads an empty error log at the ports for every such row and ends
-with 116 testbench errors. Its first four rows, flits for a free MSHR or
+with 132 testbench errors. Its first four rows, flits for a free MSHR or
 buffer entry, still pass, because those flits are routed to the MSHRs and the
 buffer, which log them.
 

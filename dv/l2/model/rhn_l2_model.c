@@ -1304,9 +1304,9 @@ void l2m_rxdat(const l2m_dat_t *dat) {
     log_error(L2M_ERR_UNEXPECTED_DAT, dat->src, dat->txn_id, 0, 0);
     return;
   }
-  if (dat->txn_id >= L2M_WB_TXN_BASE && dat->txn_id < L2M_WB_TXN_BASE + L2M_WB &&
-      wbs[dat->txn_id - L2M_WB_TXN_BASE].live) {
-    log_error(L2M_ERR_UNEXPECTED_DAT, dat->src, dat->txn_id, 0, wbs[dat->txn_id - L2M_WB_TXN_BASE].line);
+  /* no buffer entry takes data, live or free */
+  if (dat->txn_id >= L2M_WB_TXN_BASE && dat->txn_id < L2M_WB_TXN_BASE + L2M_WB) {
+    log_error(L2M_ERR_UNEXPECTED_DAT, dat->src, dat->txn_id, 0, 0);
     return;
   }
   if (dat->txn_id < 0 || dat->txn_id >= L2M_MSHRS || !mshrs[dat->txn_id].live) {

@@ -427,8 +427,8 @@ static void check_buffer_and_errors(void) {
   l2m_err_log(&log);
   expect(log.valid && log.code == L2M_ERR_UNEXPECTED_RSP, "grant from an unknown node logged");
 
-  /* a flit with an opcode the cache never accepts is logged as unexpected whatever its TxnID, and a flit
-     with an accepted opcode and a TxnID that names no live entry as a free TxnID */
+  /* a flit with an opcode the cache never accepts, or data for a buffer entry, is logged as unexpected
+     whatever its TxnID, and other flits whose TxnID names no live entry as a free TxnID */
   l2m_err_clear();
   dat_in(HOME(line), HOME(line), 150, L2M_DAT_COPY_BACK_WR_DATA, 0, 0, 0, 0, memory);
   l2m_err_log(&log);
@@ -439,6 +439,11 @@ static void check_buffer_and_errors(void) {
   l2m_err_log(&log);
   expect(log.valid && log.code == L2M_ERR_TXN_ID_FREE && log.txn_id == 150 && !log.overflow,
          "CompData with a TxnID outside the ranges logged as a free TxnID");
+  l2m_err_clear();
+  dat_in(HOME(line), HOME(line), L2M_WB_TXN_BASE, L2M_DAT_COMP_DATA, 0, 0, 0, 0, memory);
+  l2m_err_log(&log);
+  expect(log.valid && log.code == L2M_ERR_UNEXPECTED_DAT && log.id == 0 && log.line == 0 && !log.overflow,
+         "CompData with the TxnID of a free buffer entry logged as unexpected data");
   l2m_err_clear();
   rsp_in(HOME(line), 150, L2M_RSP_SNP_RESP, 0, 0, 0, 0);
   l2m_err_log(&log);

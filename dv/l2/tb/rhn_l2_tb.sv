@@ -1063,6 +1063,8 @@ module rhn_l2_tb;
     int valid, overflow, code, node, txn_id, id, count, same_cycle;
     longint line;
     drain();
+    // a stray flit holds no entry, so the drain can end while the last one is still on its way to the log
+    if (knobs.stray_per_mille > 0) repeat (8) cycle_once();
     rhn_l2_dpi_err_log(valid, overflow, code, node, txn_id, id, line, count, same_cycle);
     check_error_log();
     if (valid != 0 && count == 1) logs_compared[code]++;
@@ -1082,13 +1084,11 @@ module rhn_l2_tb;
 
   // flits that no entry can take, on the idle cache after reset. A row is one flit or two: channel (1 RXRSP,
   // 0 RXDAT), opcode and TxnID of the first, cycles from the first to the second or -1 for none, channel, opcode
-  // and TxnID of the second, then the code of the Error table for each. A row of one flit must leave it alone in
-  // the log. A row of two must set the overflow bit and keep the record of the first, or of either when both
-  // arrive in one cycle. The model predicts every field as well.
-  // rows of l2_dropped_flits first, then those of l2_dropped_flits_free_entries
-  localparam int DropRows = 25;
-  localparam int DropFreeRows = 4;
-  localparam int DropCases[DropRows+DropFreeRows][9] = '{
+  // and TxnID of the second, then the code of the Error table for each. The rows of l2_dropped_flits come
+  // first, then those of l2_retry_ack_to_free_entries.
+  localparam int DropRows = 27;
+  localparam int RetryAckRows = 2;
+  localparam int DropCases[DropRows+RetryAckRows][9] = '{
     // TxnID of a free MSHR, of a free buffer entry, and outside the two ranges, with the opcodes RXRSP accepts
     '{1, 32'h04,   0, -1, 0, 0, 0, 5, 5},
     '{1, 32'h05,  31, -1, 0, 0, 0, 5, 5},
@@ -1111,7 +1111,9 @@ module rhn_l2_tb;
     '{0, 32'h0b,  31, -1, 0, 0, 0, 5, 5},
     '{0, 32'h04,  63, -1, 0, 0, 0, 5, 5},
     '{0, 32'h0b, 255, -1, 0, 0, 0, 5, 5},
-    // RXDAT opcodes other than CompData and DataSepResp, whatever the TxnID
+    // data for a buffer entry, and RXDAT opcodes other than CompData and DataSepResp, whatever the TxnID
+    '{0, 32'h04,  64, -1, 0, 0, 0, 7, 7},
+    '{0, 32'h0b,  95, -1, 0, 0, 0, 7, 7},
     '{0, 32'h02,  20, -1, 0, 0, 0, 7, 7},
     '{0, 32'h01,  90, -1, 0, 0, 0, 7, 7},
     '{0, 32'h00,  70, -1, 0, 0, 0, 7, 7},
@@ -1119,36 +1121,44 @@ module rhn_l2_tb;
     // an RXRSP and an RXDAT flit in one cycle, then an RXDAT flit one cycle ahead of an RXRSP flit
     '{1, 32'h01, 100,  0, 0, 32'h04, 101, 6, 5},
     '{0, 32'h0b,  50,  1, 1, 32'h04,  51, 5, 5},
-    // l2_dropped_flits_free_entries: RetryAck to a free MSHR and a free buffer entry, data for a free buffer entry
+    // RetryAck to a free MSHR and to a free buffer entry
     '{1, 32'h03,   0, -1, 0, 0, 0, 5, 5},
-    '{1, 32'h03,  64, -1, 0, 0, 0, 5, 5},
-    '{0, 32'h04,  64, -1, 0, 0, 0, 5, 5},
-    '{0, 32'h0b,  95, -1, 0, 0, 0, 5, 5}
+    '{1, 32'h03,  64, -1, 0, 0, 0, 5, 5}
   };
 
+  // A row of one flit must leave its record alone in the log. A row of two must set the overflow bit and keep
+  // the record of the first, or of either when both arrive in one cycle. The record names no entry, so its ID
+  // and address are 0. The model predicts every field as well.
   task automatic drops_on_idle(int first, int rows);
     traffic_on = 0;
     for (int row = first; row < first + rows; row++) begin
-      logic [31:0] status, info;
-      int src = 32 + row % 8;
+      logic [31:0] status, info, addr_lo, addr_hi;
       bit pair = DropCases[row][3] >= 0;
       bit same_cycle = DropCases[row][3] == 0;
+      int src[2] = '{32 + row % 8, 40 + row % 8};
+      bit recorded[2];
       for (int flit = 0; flit < (pair ? 2 : 1); flit++) begin
         int opcode = DropCases[row][1 + 4 * flit];
         int txn_id = DropCases[row][2 + 4 * flit];
         longint at = cycle + 2 + (flit == 0 ? 0 : longint'(DropCases[row][3]));
-        if (DropCases[row][4 * flit] != 0) home.send_rsp(src, txn_id, rsp_op_e'(opcode), RespErrOk, 0, 0, 0, at);
-        else home.send_dat(src, src, txn_id, dat_op_e'(opcode), RespErrOk, 0, 0, 0, rng.line(), at);
+        if (DropCases[row][4 * flit] != 0)
+          home.send_rsp(src[flit], txn_id, rsp_op_e'(opcode), RespErrOk, 0, 0, 0, at);
+        else
+          home.send_dat(src[flit], src[flit] + 16, txn_id, dat_op_e'(opcode), RespErrOk, 0, 0, 0, rng.line(), at);
         home.injected_errors++;
       end
       settle(8);
       apb_read(RegErrStatus, status);
       apb_read(RegErrInfo, info);
-      if (!status[0] || status[1] != pair || int'(info[6:0]) != src ||
-          !(int'(status[7:4]) inside {DropCases[row][7], same_cycle ? DropCases[row][8] : DropCases[row][7]}) ||
-          !(int'(info[15:8]) inside {DropCases[row][2], same_cycle ? DropCases[row][6] : DropCases[row][2]}))
-        fail($sformatf("dropped flits of row %0d: error log %h info %h, expected code %0d node %0d TxnID %0d%s",
-                       row, status, info, DropCases[row][7], src, DropCases[row][2],
+      apb_read(RegErrAddrLo, addr_lo);
+      apb_read(RegErrAddrHi, addr_hi);
+      foreach (recorded[flit])
+        recorded[flit] = int'(status[7:4]) == DropCases[row][7 + flit] && int'(info[6:0]) == src[flit] &&
+                         int'(info[15:8]) == DropCases[row][2 + 4 * flit];
+      if (!status[0] || status[1] != pair || info[21:16] != 0 || addr_lo != 0 || addr_hi != 0 ||
+          !(recorded[0] || (same_cycle && recorded[1])))
+        fail($sformatf("dropped flits of row %0d: error log %h info %h address %h_%h, expected code %0d node %0d TxnID %0d%s",
+                       row, status, info, addr_hi, addr_lo, DropCases[row][7], src[0], DropCases[row][2],
                        same_cycle ? " or those of the second flit" : ""));
       check_error_log();
       apb_write(RegErrStatus, 32'h3);
@@ -1276,7 +1286,7 @@ module rhn_l2_tb;
     if (test_name == "l2_request_meets_writeback_free") request_meets_writeback_free();
     if (test_name == "l2_hits_beside_loads_parked_on_writeback") hits_beside_loads_parked_on_writeback();
     if (test_name == "l2_dropped_flits") drops_on_idle(0, DropRows);
-    if (test_name == "l2_dropped_flits_free_entries") drops_on_idle(DropRows, DropFreeRows);
+    if (test_name == "l2_retry_ack_to_free_entries") drops_on_idle(DropRows, RetryAckRows);
     while (cluster.issued < knobs.requests && cycle < Watchdog * 4) begin
       cycle_once();
       if (knobs.error_round > 0 && cluster.issued >= next_error_round) begin

@@ -405,19 +405,24 @@ package rhn_l2_tb_pkg;
       snp_out.push_back(item);
     endfunction
 
-    // an RXRSP or RXDAT flit with a TxnID outside 0 to 31 and 64 to 95, which the cache drops and logs: any
-    // RXDAT opcode, or any RXRSP opcode but PCrdGrant, which is taken whatever its TxnID
+    // an RXRSP or RXDAT flit with a TxnID outside 0 to 31 and 64 to 95, which the cache drops and logs. Half
+    // carry an opcode the cache accepts, so that free TxnIDs are logged as often as unexpected opcodes.
+    // PCrdGrant is left out because it is taken whatever its TxnID.
     function void send_stray(longint now);
       int txn_id = rng.chance(50) ? rng.range(32, 63) : rng.range(96, 255);
       int src = rng.range(0, 127);
       longint at = now + longint'(rng.range(1, 4));
+      bit accepted = rng.chance(50);
       injected_errors++;
       if (rng.chance(50)) begin
-        send_dat(src, src, txn_id, dat_op_e'(rng.range(0, 15)), RespErrOk, 0, 0, rng.range(0, 1), rng.line(), at);
+        dat_op_e data_ops[2] = '{DatCompData, DatDataSepResp};
+        dat_op_e opcode = accepted ? data_ops[rng.range(0, 1)] : dat_op_e'(rng.range(0, 15));
+        send_dat(src, rng.range(0, 127), txn_id, opcode, RespErrOk, 0, 0, rng.range(0, 1), rng.line(), at);
       end else begin
-        int opcode = rng.range(0, 31);
-        if (opcode == int'(RspPCrdGrant)) opcode = int'(RspComp);
-        send_rsp(src, txn_id, rsp_op_e'(opcode), RespErrOk, 0, 0, 0, at);
+        rsp_op_e rsp_ops[4] = '{RspRetryAck, RspComp, RspCompDbidResp, RspRespSepData};
+        rsp_op_e opcode = accepted ? rsp_ops[rng.range(0, 3)] : rsp_op_e'(rng.range(0, 31));
+        if (opcode == RspPCrdGrant) opcode = RspComp;
+        send_rsp(src, txn_id, opcode, RespErrOk, 0, 0, 0, at);
       end
     endfunction
 
@@ -1147,8 +1152,7 @@ package rhn_l2_tb_pkg;
         knobs.error_pct = 0;
         knobs.wb_error_pct = 0;
       end
-      // TxnIDs of free entries that the Error table logs as free and the directed rows above leave out
-      "l2_dropped_flits_free_entries": begin
+      "l2_retry_ack_to_free_entries": begin
         knobs.requests = 0;
       end
       // snoop responses pile up behind TXRSP credits held back, ahead of CompAcks, then credits return one a cycle

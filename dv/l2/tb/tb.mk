@@ -22,7 +22,7 @@ TESTS := l2_register_reset_values l2_random l2_completion_paths l2_snoop_any_tim
          l2_id_reuse_at_response \
          l2_error_log_fields l2_compack_behind_snoop_responses \
          l2_repeated_retry_to_writeback l2_link_down_at_first_idle l2_hits_beside_parked_loads \
-         l2_dropped_flits l2_dropped_flits_free_entries
+         l2_dropped_flits l2_retry_ack_to_free_entries
 # the flush target is for the full array, so it runs on its own build
 FULL_SIZE_TESTS := l2_flush_full
 

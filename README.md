@@ -266,7 +266,7 @@ been run, and its full-size synthesis misses 360 MHz (doc/known_issues.rst, Clus
 | misses to distinct lines, home with a fixed 150-cycle round trip | at least 0.192 fills a cycle | 0.200 to 0.201 | make test BLOCK=l2 TEST=l2_miss_stream |
 | snoop without data, RXSNP to TXRSP, unloaded | at most 8 cycles | 6 cycles | make test BLOCK=l2 TEST=l2_snoop_latency |
 | flush of the full array (8,192 lines, a quarter dirty), home answering in 30 cycles | within 40,000 cycles | 38,554 to 38,649 cycles | make test BLOCK=l2 TEST=l2_flush_full |
-| top-level tests | all pass | 41 tests, every one passes on seeds 1 to 5 except l2_error_log_fields on seeds 2 and 4 and l2_dropped_flits_free_entries on every seed (both listed in doc/known_issues.rst) | make test BLOCK=l2 SEED=n |
+| top-level tests | all pass | 41 tests, every one passes on seeds 1 to 5 except l2_error_log_fields on seeds 2 and 4 and l2_retry_ack_to_free_entries on every seed (both listed in doc/known_issues.rst) | make test BLOCK=l2 SEED=n |
 | pipeline unit tests at 64 and 1,024 sets | all pass | 21 of 21 on seeds 1 to 3 | make unit UNIT=l2_pipe SEED=n |
 | planted faults, the cache's own table | every row killed or proved equivalent, at most 2 waived | see doc/mutants.rst | make mutants BLOCK=l2 |
 | full-size synthesis, slow corner before placement, on c9478e2 | no negative slack at 360 MHz | 166,359 cells and 97 macros, worst slack −5.21 ns from the fanout of one registered RXDAT bit, missed | make synth BLOCK=l2 |
