@@ -194,6 +194,16 @@ package rhn_l2_tb_pkg;
     int idle_snoops = 0;
     // least count of each event that the test must show, by event number
     int need[int];
+
+    // no retries, error completions, other agents or rogue snoops
+    function void quiet_home();
+      retry_pct = 0;
+      retry_wb_pct = 0;
+      error_pct = 0;
+      wb_error_pct = 0;
+      agent_per_mille = 0;
+      rogue_per_mille = 0;
+    endfunction
   endclass
 
   typedef struct {
@@ -882,12 +892,7 @@ package rhn_l2_tb_pkg;
       "l2_id_reuse_at_response": begin
         knobs.requests = 0;
         knobs.reuse_trials = 60;
-        knobs.retry_pct = 0;
-        knobs.retry_wb_pct = 0;
-        knobs.error_pct = 0;
-        knobs.wb_error_pct = 0;
-        knobs.agent_per_mille = 0;
-        knobs.rogue_per_mille = 0;
+        knobs.quiet_home();
         knobs.tx_credit_pct = 100;
         knobs.need[TbReuseBefore] = 10;
         knobs.need[TbReuseAt] = 10;
@@ -998,12 +1003,7 @@ package rhn_l2_tb_pkg;
       // every answer on the port at a planned cycle, and the cache holding one TXDAT credit at a time
       "l2_request_meets_writeback_free": begin
         knobs.requests = 0;
-        knobs.retry_pct = 0;
-        knobs.retry_wb_pct = 0;
-        knobs.error_pct = 0;
-        knobs.wb_error_pct = 0;
-        knobs.agent_per_mille = 0;
-        knobs.rogue_per_mille = 0;
+        knobs.quiet_home();
         knobs.separate_pct = 0;
         knobs.direct_pct = 0;
         knobs.forward_pct = 0;
@@ -1074,11 +1074,7 @@ package rhn_l2_tb_pkg;
       "l2_hit_latency", "l2_miss_latency", "l2_snoop_latency": begin
         knobs.requests = 64;
         knobs.request_gap_pct = 95;
-        knobs.retry_pct = 0;
-        knobs.retry_wb_pct = 0;
-        knobs.error_pct = 0;
-        knobs.wb_error_pct = 0;
-        knobs.rogue_per_mille = 0;
+        knobs.quiet_home();
         knobs.agent_per_mille = name == "l2_snoop_latency" ? 50 : 0;
         knobs.tx_credit_pct = 100;
       end
@@ -1091,12 +1087,7 @@ package rhn_l2_tb_pkg;
         knobs.store_pct = 100 - knobs.load_pct;
         knobs.clean_shared_pct = 0;
         knobs.request_gap_pct = 0;
-        knobs.retry_pct = 0;
-        knobs.retry_wb_pct = 0;
-        knobs.error_pct = 0;
-        knobs.wb_error_pct = 0;
-        knobs.agent_per_mille = 0;
-        knobs.rogue_per_mille = 0;
+        knobs.quiet_home();
         knobs.tx_credit_pct = 100;
         knobs.partial_pct = name == "l2_partial_store_rate" ? 100 : 0;
         // a flit due in cycle t is on the port in t + 1, and the second beat follows the first, so the last
@@ -1121,12 +1112,7 @@ package rhn_l2_tb_pkg;
         knobs.clean_shared_pct = 0;
         knobs.partial_pct = 0;
         knobs.request_gap_pct = 0;
-        knobs.retry_pct = 0;
-        knobs.retry_wb_pct = 0;
-        knobs.error_pct = 0;
-        knobs.wb_error_pct = 0;
-        knobs.agent_per_mille = 0;
-        knobs.rogue_per_mille = 0;
+        knobs.quiet_home();
         knobs.delay_min = 29;
         knobs.delay_max = 29;
         knobs.flush_at = 8192;
@@ -1177,14 +1163,10 @@ package rhn_l2_tb_pkg;
         knobs.load_pct = 40;
         knobs.store_pct = 60;
         knobs.clean_shared_pct = 0;
-        knobs.retry_pct = 0;
+        knobs.quiet_home();
         knobs.retry_wb_pct = 100;
         knobs.grant_first_pct = 0;
         knobs.repeat_wb_retry = 1;
-        knobs.error_pct = 0;
-        knobs.wb_error_pct = 0;
-        knobs.agent_per_mille = 0;
-        knobs.rogue_per_mille = 0;
         knobs.need[EvRetry] = 20;
       end
       "l2_link_down_at_first_idle": begin
@@ -1194,23 +1176,13 @@ package rhn_l2_tb_pkg;
         knobs.load_pct = 50;
         knobs.store_pct = 50;
         knobs.clean_shared_pct = 0;
-        knobs.retry_pct = 0;
-        knobs.retry_wb_pct = 0;
-        knobs.error_pct = 0;
-        knobs.wb_error_pct = 0;
-        knobs.agent_per_mille = 0;
-        knobs.rogue_per_mille = 0;
+        knobs.quiet_home();
         knobs.tx_credit_pct = 100;
         knobs.idle_snoops = 16;
       end
       "l2_hits_beside_parked_loads", "l2_hits_beside_loads_parked_on_writeback": begin
         knobs.requests = 0;
-        knobs.retry_pct = 0;
-        knobs.retry_wb_pct = 0;
-        knobs.error_pct = 0;
-        knobs.wb_error_pct = 0;
-        knobs.agent_per_mille = 0;
-        knobs.rogue_per_mille = 0;
+        knobs.quiet_home();
         knobs.tx_credit_pct = 100;
         knobs.delay_min = 4;
         knobs.delay_max = 10;
