@@ -456,19 +456,24 @@ module rhn_l2_tb;
     if (cycle - start >= Watchdog) fail("traffic did not drain");
   endtask
 
-  // scripted Loads, measured from the first to the last response
-  task automatic run_loads(longint lines[$], output real rate);
+  // Loads for the cluster port, in order
+  function automatic void script_loads(longint lines[$]);
+    foreach (lines[i]) cluster.script.push_back(load_of(0, lines[i]));
+  endfunction
+
+  // responses counted until the script is taken and the given number has come
+  task automatic run_window(int responses);
     longint start = cycle;
-    foreach (lines[i]) begin
-      l2_req_t req = '0;
-      req.op = L2OpLoad;
-      req.addr = line_addr_t'(lines[i]);
-      cluster.script.push_back(req);
-    end
     window_responses = 0;
     window_open = 1;
-    while ((cluster.script.size() != 0 || window_responses < lines.size()) && cycle - start < Watchdog) cycle_once();
+    while ((cluster.script.size() != 0 || window_responses < responses) && cycle - start < Watchdog) cycle_once();
     window_open = 0;
+  endtask
+
+  // scripted Loads, measured from the first to the last response
+  task automatic run_loads(longint lines[$], output real rate);
+    script_loads(lines);
+    run_window(lines.size());
     rate = window_responses > 1 ? real'(window_responses - 1) / real'(window_last - window_first) : 0.0;
   endtask
 
@@ -487,12 +492,8 @@ module rhn_l2_tb;
 
     knobs.delay_min = 4000;
     knobs.delay_max = 4000;
-    for (int i = 0; i < L2NumMshrs; i++) begin
-      l2_req_t req = '0;
-      req.op = L2OpLoad;
-      req.addr = line_addr_t'(longint'((2 + i / NumSets) * NumSets + i % NumSets));
-      cluster.script.push_back(req);
-    end
+    for (int i = 0; i < L2NumMshrs; i++)
+      cluster.script.push_back(load_of(0, longint'((2 + i / NumSets) * NumSets + i % NumSets)));
     start = cycle;
     while (rhn_l2_dpi_mshrs_live() < L2NumMshrs && cycle - start < Watchdog) cycle_once();
     run_loads(hit_lines, hit_rate_under_misses);
@@ -522,7 +523,6 @@ module rhn_l2_tb;
   // one Load a cycle in groups of a Load to a parked line and three hits, timed from the first hit to the last
   task automatic stream_hits(int parked_sets[$], longint parked_lines[$]);
     longint lines[$];
-    longint start;
     foreach (parked_sets[group]) begin
       int parked = parked_sets[group];
       lines.push_back(parked_lines[group]);
@@ -531,17 +531,8 @@ module rhn_l2_tb;
       lines.push_back(longint'(NumSets) + longint'(parked ^ 'h12));
     end
     hits_expected = 3 * parked_sets.size();
-    foreach (lines[i]) begin
-      l2_req_t req = '0;
-      req.op = L2OpLoad;
-      req.addr = line_addr_t'(lines[i]);
-      cluster.script.push_back(req);
-    end
-    window_responses = 0;
-    window_open = 1;
-    start = cycle;
-    while ((cluster.script.size() != 0 || window_responses < hits_expected) && cycle - start < Watchdog) cycle_once();
-    window_open = 0;
+    script_loads(lines);
+    run_window(hits_expected);
     hit_span = window_last - window_first;
   endtask
 
@@ -560,12 +551,8 @@ module rhn_l2_tb;
 
     knobs.delay_min = 4000;
     knobs.delay_max = 4000;
-    for (int group = 0; group < Groups; group++) begin
-      l2_req_t req = '0;
-      req.op = L2OpLoad;
-      req.addr = line_addr_t'(2 * longint'(NumSets) + longint'(parked_sets[group]));
-      cluster.script.push_back(req);
-    end
+    for (int group = 0; group < Groups; group++)
+      cluster.script.push_back(load_of(0, 2 * longint'(NumSets) + longint'(parked_sets[group])));
     start = cycle;
     while (rhn_l2_dpi_mshrs_live() < Groups && cycle - start < Watchdog) cycle_once();
     repeat (8) cycle_once();
@@ -805,12 +792,8 @@ module rhn_l2_tb;
     parked_sets = pick_parked_sets(Groups);
 
     cluster.scripted = 1;
-    for (int set = 0; set < NumSets; set++) begin
-      l2_req_t req = '0;
-      req.op = L2OpLoad;
-      req.addr = line_addr_t'(longint'(NumSets) + longint'(set));
-      if (!(set inside {parked_sets})) cluster.script.push_back(req);
-    end
+    for (int set = 0; set < NumSets; set++)
+      if (!(set inside {parked_sets})) cluster.script.push_back(load_of(0, longint'(NumSets) + longint'(set)));
     for (int tag = 1; tag <= L2NumWays + 1; tag++) begin
       if (tag == L2NumWays + 1) begin
         start = cycle;
