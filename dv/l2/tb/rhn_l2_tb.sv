@@ -614,12 +614,7 @@ module rhn_l2_tb;
     knobs.wb_delay_min = AnswerHeld;
     knobs.wb_delay_max = AnswerHeld;
     knobs.wb_error_pct = path == FreeByErrorComp ? 100 : 0;
-    req = load_of(1, fill_line);
-    req.op = L2OpStore;
-    req.be = '1;
-    req.data = rng.line();
-    timed_req.push_back(req);
-    timed_at.push_back(cycle + 2);
+    offer_at(full_store_of(1, fill_line), cycle + 2);
     start = cycle;
     while (victim < 0 && cycle - start < 200) cycle_noting_victim(victim, victim_txn);
     knobs.wb_delay_min = 6;
@@ -665,8 +660,7 @@ module rhn_l2_tb;
       req.be = {rng.next(), rng.next()};
       req.data = rng.line();
     end
-    timed_req.push_back(req);
-    timed_at.push_back(request_at);
+    offer_at(req, request_at);
     taken_log[2].delete();
 
     // the entry is freed when its second CopyBackWrData beat leaves, or when its error Comp arrives
@@ -704,14 +698,7 @@ module rhn_l2_tb;
     met = freed > taken;
 
     // a Load leaves the line clean, and a later eviction must find it dirty
-    if (!store) begin
-      req = load_of(3, victim);
-      req.op = L2OpStore;
-      req.be = '1;
-      req.data = rng.line();
-      timed_req.push_back(req);
-      timed_at.push_back(cycle + 2);
-    end
+    if (!store) offer_at(full_store_of(3, victim), cycle + 2);
     settle(2);
     usable = rhn_l2_dpi_live() == 0 && home.idle() && failures == 0;
   endtask
@@ -726,12 +713,8 @@ module rhn_l2_tb;
 
     // eight dirty lines fill the set
     for (int way = 0; way < L2NumWays; way++) begin
-      l2_req_t req = load_of(10 + way, longint'(next_tag) * longint'(NumSets) + longint'(set));
-      req.op = L2OpStore;
-      req.be = '1;
-      req.data = rng.line();
-      timed_req.push_back(req);
-      timed_at.push_back(cycle + 2 + longint'(way));
+      longint line = longint'(next_tag) * longint'(NumSets) + longint'(set);
+      offer_at(full_store_of(10 + way, line), cycle + 2 + longint'(way));
       next_tag++;
     end
     settle(2);
@@ -801,14 +784,8 @@ module rhn_l2_tb;
         knobs.wb_delay_min = 4000;
         knobs.wb_delay_max = 4000;
       end
-      foreach (parked_sets[group]) begin
-        l2_req_t req = '0;
-        req.op = L2OpStore;
-        req.addr = line_addr_t'(longint'(tag) * longint'(NumSets) + longint'(parked_sets[group]));
-        req.be = '1;
-        req.data = rng.line();
-        cluster.script.push_back(req);
-      end
+      foreach (parked_sets[group])
+        cluster.script.push_back(full_store_of(0, longint'(tag) * longint'(NumSets) + longint'(parked_sets[group])));
     end
 
     // the ninth Stores complete, and their victims stay in the buffer
@@ -847,6 +824,20 @@ module rhn_l2_tb;
     return req;
   endfunction
 
+  function automatic l2_req_t full_store_of(int id, longint line);
+    l2_req_t req = load_of(id, line);
+    req.op = L2OpStore;
+    req.be = '1;
+    req.data = rng.line();
+    return req;
+  endfunction
+
+  // a request placed on the port in the given cycle
+  function automatic void offer_at(l2_req_t req, longint at);
+    timed_req.push_back(req);
+    timed_at.push_back(at);
+  endfunction
+
   task automatic settle(int extra);
     longint start = cycle;
     while ((timed_req.size() != 0 || req_on || rhn_l2_dpi_live() != 0 || !home.idle()) && cycle - start < 20000)
@@ -859,10 +850,8 @@ module rhn_l2_tb;
     longint line_a = longint'(NumSets);
     longint line_b = longint'(NumSets) + 1;
     int latency = -1;
-    timed_req.push_back(load_of(0, line_a));
-    timed_at.push_back(cycle + 2);
-    timed_req.push_back(load_of(1, line_b));
-    timed_at.push_back(cycle + 3);
+    offer_at(load_of(0, line_a), cycle + 2);
+    offer_at(load_of(1, line_b), cycle + 3);
     settle(4);
 
     for (int trial = 0; trial < knobs.reuse_trials; trial++) begin
@@ -873,8 +862,7 @@ module rhn_l2_tb;
       taken_log[id].delete();
       answer_log[id].delete();
 
-      timed_req.push_back(load_of(id, line_a));
-      timed_at.push_back(cycle + 2);
+      offer_at(load_of(id, line_a), cycle + 2);
       repeat (2) cycle_once();
       if (taken_log[id].size() != 1) begin
         fail($sformatf("reuse trial %0d: the first request of ID %0d was not taken when offered", trial, id));
@@ -890,8 +878,7 @@ module rhn_l2_tb;
         reuse.be = {rng.next(), rng.next()};
         reuse.data = rng.line();
       end
-      timed_req.push_back(reuse);
-      timed_at.push_back(latency < 0 ? first_taken + 20 : first_taken + longint'(latency + offset));
+      offer_at(reuse, latency < 0 ? first_taken + 20 : first_taken + longint'(latency + offset));
       settle(12);
 
       if (answer_log[id].size() == 0 || taken_log[id].size() != 2) begin
