@@ -154,10 +154,10 @@ Weaknesses
        ``l2_retry_ack_to_free_entries`` only, on the idle cache and, among traffic, only with TxnIDs outside the
        two ranges. No test sends a refused RXRSP or RXDAT flit to a live MSHR or buffer entry: a part that its
        MSHR does not expect, data for a live buffer entry, a flit with an opcode the cache never accepts and
-       the TxnID of a live entry, or a response a buffer entry does not expect in its state. The home never sends a completion with
-       a Resp not listed for its request (``L2ErrCompState``), Comp with an error for an Evict, RespSepData with
-       an error, an error on CleanShared or CleanInvalid, an unexpected completion part to an MSHR, a PCrdGrant
-       beyond the count, or a RetryAck to a resend. Error completions (``L2ErrCompletion``), forwarding snoops to
+       the TxnID of a live entry, or a response a buffer entry does not expect in its state. The home never
+       sends a completion with a Resp not listed for its request (``L2ErrCompState``), Comp with an error for an
+       Evict, RespSepData with an error, an error on CleanShared or CleanInvalid, an unexpected completion part
+       to an MSHR, a PCrdGrant beyond the count, or a RetryAck to a resend. Error completions (``L2ErrCompletion``), forwarding snoops to
        a line in SC and unknown snoop opcodes are injected at random, and for them only the code of the first
        logged error of a test is compared, not its node, TxnID, ID and address.
    * - Throughput under AXI backpressure

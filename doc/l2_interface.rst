@@ -1334,11 +1334,12 @@ the MSHRs, the buffer, the pipeline and the request table. This order applies
 to errors reported in one cycle, and the number of cycles from a flit to the
 report of its error is not specified for any unit. Errors of different units
 whose flits arrive within two cycles of each other may therefore be recorded
-in either order, with the overflow bit set. The link layer reports a dropped
-RXRSP or RXDAT flit with the same delay on both channels, so of two dropped
-flits the earlier is recorded, and of two that arrive in one cycle either may
-be. Each flit is checked on its own, so an unexpected two-beat message sets
-the overflow bit.
+in either order, with the overflow bit set. The link layer drops a flit with
+a TxnID outside both ranges, an opcode the cache never accepts or data for a
+buffer entry, and reports it with the same delay on RXRSP and RXDAT. Of two
+such flits the earlier is therefore recorded, and of two that arrive in one
+cycle either may be. Each flit is checked on its own, so an unexpected
+two-beat message sets the overflow bit.
 An error that arrives in the cycle of a clear is recorded as the first after
 it.
 The tests inject the errors above and check the response and the log, except
