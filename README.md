@@ -67,26 +67,24 @@ which takes about 60% of the CPU time of -O2 while the tests run as fast.
 
 The table gives the time of each target of one run of `.ci/run` on a clean clone with an empty HOME
 (`env -i HOME= PATH=$PATH .ci/run`). Each time is that of the target while the others of its stage ran beside
-it. The two-core run (`taskset -c 0,1`, so `JOBS=1`) was made on commit f1eaa7e, and the commits after it
-change only documents. Both two-core runs were made while layout runs used the other cores of the machine, and
-the one on commit 082fc83, beside the gate-level checks as well, took 2,573 s. The eight-core run (`JOBS=4`)
-is from commit b6275b7, before the three memory port tests `mem_read_error_after_exok`, `mem_exok_not_error`
-and `txdat_return_alternation` joined the run, and has not been repeated. The cluster cache tests run inside
-`make test VARIANT=dmt`.
+it. The two-core run (`taskset -c 0,1`, so `JOBS=1`) was made on commit de58d4e, and the commits after it
+change only documents and the code of the cluster cache testbench, with every cache test printing the same log
+on seeds 1 to 5. Cache testbench builds and runs used the other cores of the machine during it. The eight-core run (`JOBS=4`) is from commit 6d04b69, and the commit after it changes only
+this table.
 
-| target | two cores, f1eaa7e | eight cores, b6275b7 |
+| target | two cores, de58d4e | eight cores, 6d04b69 |
 |---|---|---|
-| make lint | 23 s | 24 s |
-| make elab | 132 s | 284 s |
-| make test VARIANT=dmt (unit testbenches, cluster cache tests, dmt top-level tests) | 676 s | 465 s |
-| make top VARIANT=axi | 339 s | 188 s |
-| make test BLOCK=system VARIANT=dmt | 151 s | 146 s |
-| make test BLOCK=system VARIANT=axi | 201 s | 153 s |
-| make mutants BLOCK=l2 | 213 s | 150 s |
-| make formal JOBS=2 | 473 s | 443 s |
-| make mutants | 540 s | 225 s |
-| make coverage | 718 s | 531 s |
-| whole run | 1,607 s (27 minutes) | 1,149 s (19 minutes) |
+| make lint | 22 s | 10 s |
+| make elab | 112 s | 69 s |
+| make test VARIANT=dmt (unit testbenches, cluster cache tests, dmt top-level tests) | 690 s | 208 s |
+| make top VARIANT=axi | 273 s | 81 s |
+| make test BLOCK=system VARIANT=dmt | 203 s | 65 s |
+| make test BLOCK=system VARIANT=axi | 168 s | 67 s |
+| make mutants BLOCK=l2 | 266 s | 85 s |
+| make formal JOBS=2 | 577 s | 194 s |
+| make mutants | 700 s | 128 s |
+| make coverage | 862 s | 244 s |
+| whole run | 1,818 s (30 minutes) | 537 s (9 minutes) |
 
 | command | does |
 |---|---|
