@@ -979,16 +979,18 @@ module rhn_l2_tb;
       fail($sformatf("only %0d of %0d snoops met a cached line", idle_drops, knobs.idle_snoops));
   endtask
 
-  // the error log must hold exactly what the model predicts
-  task automatic check_error_log();
-    int valid, overflow, code, node, txn_id, id, count, same_cycle;
-    longint line;
-    logic [31:0] status, info, addr_lo, addr_hi;
-    rhn_l2_dpi_err_log(valid, overflow, code, node, txn_id, id, line, count, same_cycle);
+  task automatic read_error_log(output logic [31:0] status, info, addr_lo, addr_hi);
     apb_read(RegErrStatus, status);
     apb_read(RegErrInfo, info);
     apb_read(RegErrAddrLo, addr_lo);
     apb_read(RegErrAddrHi, addr_hi);
+  endtask
+
+  // the error log must hold exactly what the model predicts
+  function automatic void compare_error_log(logic [31:0] status, info, addr_lo, addr_hi);
+    int valid, overflow, code, node, txn_id, id, count, same_cycle;
+    longint line;
+    rhn_l2_dpi_err_log(valid, overflow, code, node, txn_id, id, line, count, same_cycle);
     if (status[0] != valid[0] || (valid != 0 && status[1] != overflow[0]) ||
         (valid != 0 && same_cycle == 0 && int'(status[7:4]) != code))
       fail($sformatf("error log %h, model predicts valid %0d overflow %0d code %0d", status, valid, overflow, code));
@@ -996,6 +998,17 @@ module rhn_l2_tb;
                                      int'(info[21:16]) != id || {addr_hi[15:0], addr_lo[31:6]} != line[41:0]))
       fail($sformatf("error info %h address %h_%h, model predicts node %0d txn %0d id %0d line %h", info, addr_hi,
                      addr_lo, node, txn_id, id, line));
+  endfunction
+
+  task automatic check_error_log();
+    logic [31:0] status, info, addr_lo, addr_hi;
+    read_error_log(status, info, addr_lo, addr_hi);
+    compare_error_log(status, info, addr_lo, addr_hi);
+  endtask
+
+  task automatic clear_error_log();
+    apb_write(RegErrStatus, 32'h3);
+    rhn_l2_dpi_err_clear();
   endtask
 
   // reset values of the register map at this build's size
@@ -1038,10 +1051,7 @@ module rhn_l2_tb;
     rhn_l2_dpi_err_log(valid, overflow, code, node, txn_id, id, line, count, same_cycle);
     check_error_log();
     if (valid != 0 && count == 1) logs_compared[code]++;
-    if (valid != 0) begin
-      apb_write(RegErrStatus, 32'h3);
-      rhn_l2_dpi_err_clear();
-    end
+    if (valid != 0) clear_error_log();
     traffic_on = 1;
   endtask
 
@@ -1118,10 +1128,7 @@ module rhn_l2_tb;
         home.injected_errors++;
       end
       settle(8);
-      apb_read(RegErrStatus, status);
-      apb_read(RegErrInfo, info);
-      apb_read(RegErrAddrLo, addr_lo);
-      apb_read(RegErrAddrHi, addr_hi);
+      read_error_log(status, info, addr_lo, addr_hi);
       foreach (recorded[flit])
         recorded[flit] = int'(status[7:4]) == DropCases[row][7 + flit] && int'(info[6:0]) == src[flit] &&
                          int'(info[15:8]) == DropCases[row][2 + 4 * flit];
@@ -1130,9 +1137,8 @@ module rhn_l2_tb;
         fail($sformatf("dropped flits of row %0d: error log %h info %h address %h_%h, expected code %0d node %0d TxnID %0d%s",
                        row, status, info, addr_hi, addr_lo, DropCases[row][7], src[0], DropCases[row][2],
                        same_cycle ? " or those of the second flit" : ""));
-      check_error_log();
-      apb_write(RegErrStatus, 32'h3);
-      rhn_l2_dpi_err_clear();
+      compare_error_log(status, info, addr_lo, addr_hi);
+      clear_error_log();
     end
     traffic_on = 1;
   endtask
