@@ -69,22 +69,22 @@ The table gives the time of each target of one run of `.ci/run` on a clean clone
 (`env -i HOME= PATH=$PATH .ci/run`). Each time is that of the target while the others of its stage ran beside
 it. The two-core run (`taskset -c 0,1`, so `JOBS=1`) was made on commit de58d4e, and the commits after it
 change only documents and the code of the cluster cache testbench, with every cache test printing the same log
-on seeds 1 to 5. Cache testbench builds and runs used the other cores of the machine during it. The eight-core run (`JOBS=4`) is from commit 6d04b69, and the commit after it changes only
+on seeds 1 to 5. Cache testbench builds and runs used the other cores of the machine during it. The eight-core run (`JOBS=4`) is from commit 33c1533, and the commit after it changes only
 this table.
 
-| target | two cores, de58d4e | eight cores, 6d04b69 |
+| target | two cores, de58d4e | eight cores, 33c1533 |
 |---|---|---|
-| make lint | 22 s | 10 s |
-| make elab | 112 s | 69 s |
-| make test VARIANT=dmt (unit testbenches, cluster cache tests, dmt top-level tests) | 690 s | 208 s |
-| make top VARIANT=axi | 273 s | 81 s |
-| make test BLOCK=system VARIANT=dmt | 203 s | 65 s |
-| make test BLOCK=system VARIANT=axi | 168 s | 67 s |
-| make mutants BLOCK=l2 | 266 s | 85 s |
-| make formal JOBS=2 | 577 s | 194 s |
-| make mutants | 700 s | 128 s |
-| make coverage | 862 s | 244 s |
-| whole run | 1,818 s (30 minutes) | 537 s (9 minutes) |
+| make lint | 22 s | 9 s |
+| make elab | 112 s | 74 s |
+| make test VARIANT=dmt (unit testbenches, cluster cache tests, dmt top-level tests) | 690 s | 235 s |
+| make top VARIANT=axi | 273 s | 80 s |
+| make test BLOCK=system VARIANT=dmt | 203 s | 61 s |
+| make test BLOCK=system VARIANT=axi | 168 s | 61 s |
+| make mutants BLOCK=l2 | 266 s | 76 s |
+| make formal JOBS=2 | 577 s | 243 s |
+| make mutants | 700 s | 161 s |
+| make coverage | 862 s | 289 s |
+| whole run | 1,818 s (30 minutes) | 600 s (10 minutes) |
 
 | command | does |
 |---|---|
