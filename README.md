@@ -68,8 +68,8 @@ which takes about 60% of the CPU time of -O2 while the tests run as fast.
 The table gives the time of each target of one run of `.ci/run` on a clean clone with an empty HOME
 (`env -i HOME= PATH=$PATH .ci/run`). Each time is that of the target while the others of its stage ran beside
 it. The two-core run (`taskset -c 0,1`, so `JOBS=1`) was made on commit de58d4e, and the commits after it
-change only documents and the code of the cluster cache testbench, with every cache test printing the same log
-on seeds 1 to 5. Cache testbench builds and runs used the other cores of the machine during it. The eight-core run (`JOBS=4`) is from commit 33c1533, and the commit after it changes only
+change only documents and the code of the cluster cache testbench, with every cache test giving the same result
+and summary on seeds 1 to 5. Cache testbench builds and runs used the other cores of the machine during it. The eight-core run (`JOBS=4`) is from commit 33c1533, and the commit after it changes only
 this table.
 
 | target | two cores, de58d4e | eight cores, 33c1533 |
